@@ -1,0 +1,87 @@
+..
+   ===========================================================================
+   microarchitecture.rst
+   Units, internal interfaces and their cycle contracts
+   ===========================================================================
+
+================================
+Vagos-MTP microarchitecture
+================================
+
+1 Units
+=======
+
+The block is split into seven units around shared types in ``vmt_pkg``. The
+top level ``vmt_top`` only connects them and holds the reset synchronizer and
+the free-running cycle stamp ``now``.
+
+.. table:: Units
+
+   ===========================  ==============================================
+   Unit                         Modules
+   ===========================  ==============================================
+   alignment and sync           vmt_align and its lane FIFOs
+   identification array         vmt_ident and its evaluators
+   candidate dispatcher         vmt_dispatch
+   pad-map gatherer             vmt_gather
+   tracking pool                vmt_track_pool, vmt_track_engine, vmt_pt_lut
+   decision builder             vmt_decision
+   control and spy              vmt_regs, vmt_spy
+   ===========================  ==============================================
+
+2 Cycle stamp
+=============
+
+``now`` is a 12-bit counter that advances every cycle. Every unit sees the
+same value, so a time carried in a record (``xing_t.ts``) can be compared
+anywhere. A crossing popped in cycle t carries ts = t, the value of ``now`` in
+that cycle. Distances of at most 511 cycles are compared modulo 4,096.
+
+3 Internal interfaces
+=====================
+
+The internal interfaces and their timing are listed below. Cycle numbers
+follow the convention of the interface datasheet (section 1.1).
+
+.. table:: Internal interfaces
+
+   =========================  ================================================
+   Signal                     Contract
+   =========================  ================================================
+   align_all_xing_valid       high in cycle t + 1 for the crossing popped in
+                              cycle t, with align_all_xing and align_all_hits
+                              valid in that cycle; not raised for discarded
+                              crossings
+   align_regs_commit_ok       high in cycle t − 1 before every pop t, and in
+                              every cycle while reading is stopped and no pop
+                              follows in the next cycle
+   regs_all_active_bank       value in cycle t tags the crossing popped in t
+   align_spy_inj_req          pulse in cycle p with align_spy_inj_id; the spy
+                              holds spy_align_inj_hits for that row stable
+                              from cycle p + 8 until the next request; the
+                              injected pop is in cycle p + 10
+   ident_disp_valid           one pulse per opened crossing, with its list;
+                              SYNC crossings pass with n = 0
+   disp_gath_wr_valid         writes a candidate into a free slot; the slot
+                              is not free from the next cycle on
+   disp_dec_count_valid       one count word per opened crossing that is not
+                              dropped as closed
+   gath_pool_valid/ready      one load per cycle into the lowest free engine
+   pool_dec_valid             one result per cycle, never stalled
+   gath_dec_mismatch          bit X high in cycle e + 2 for a MISMATCH of
+                              crossing X found in a reply of cycle e
+   gath_all_late              bit k high in cycle e + 2 for a LATE reply of
+                              cycle e on lane k
+   gath_dec_waiting           bit X in cycle d + 1 is set when a slot of X
+                              still waits for a reply, counting every reply
+                              with e ≤ d − 1
+   dec_all_open               bit X high from cycle t + 2 to cycle d − 1
+   dec_all_abort_valid        pulse in cycle d of a timed-out crossing; its
+                              slots, engines, lookups and unpresented
+                              requests are gone by cycle d + 2
+   dec_valid                  high in cycle t + L
+   dec_regs_bank_busy         bit b set while a crossing tagged b is in
+                              flight: raised in cycle t + 2, cleared in the
+                              cycle after its word leaves
+   dec_spy_row_valid          in cycle t + L with the output spy row
+   =========================  ================================================

@@ -1,0 +1,135 @@
+// ============================================================================
+// vmt_ram_sp.sv
+// Single-port RAM wrapper, flops or ASAP7 macros
+// ============================================================================
+
+// Arrays of at most 4,096 bits stay in flops. Larger ones are tiled onto the
+// fakeram7 macro named by MACRO. Read data appears the cycle after a read
+// enable and holds until the next read.
+module vmt_ram_sp #(
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 32,
+    parameter  string       MACRO  = "256x32",
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              en,
+    input  logic              we,
+    input  logic [ADDR_W-1:0] addr,
+    input  logic [ WIDTH-1:0] wdata,
+    output logic [ WIDTH-1:0] rdata
+);
+
+  localparam int unsigned FLOP_LIMIT = 4096;
+
+  // macro shapes
+  localparam int unsigned MACRO_DEPTH = (MACRO == "128x64")  ? 128 :
+                                        (MACRO == "256x256") ? 256 :
+                                        (MACRO == "64x256")  ? 64 :
+                                        (MACRO == "2048x39") ? 2048 : 256;
+  localparam int unsigned MACRO_WIDTH = (MACRO == "128x64")  ? 64 :
+                                        (MACRO == "256x256") ? 256 :
+                                        (MACRO == "64x256")  ? 256 :
+                                        (MACRO == "2048x39") ? 39 : 32;
+  localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+  localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int unsigned COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+  if (DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
+
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (en && we) begin
+        mem[addr] <= wdata;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (en && !we) begin
+        rdata <= mem[addr];
+      end
+    end
+
+  end else begin : g_macros
+
+    logic [            ROWS-1:0][COLS*MACRO_WIDTH-1:0] row_rdata;
+    logic [           ROW_W-1:0]                       row_sel_q;
+    logic [COLS*MACRO_WIDTH-1:0]                       wdata_wide;
+    logic [    MACRO_ADDR_W-1:0]                       macro_addr;
+    logic [           ROW_W-1:0]                       row_sel;
+
+    assign wdata_wide = (COLS * MACRO_WIDTH)'(wdata);
+    assign macro_addr = MACRO_ADDR_W'(addr);
+
+    if (ROWS > 1) begin : g_row_sel
+      assign row_sel = ROW_W'(addr >> MACRO_ADDR_W);
+    end else begin : g_one_row
+      assign row_sel = '0;
+    end
+
+    always_ff @(posedge clk) begin
+      if (en && !we) begin
+        row_sel_q <= row_sel;
+      end
+    end
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      logic row_ce;
+      assign row_ce = en && (row_sel == ROW_W'(row));
+      for (genvar col = 0; col < COLS; col++) begin : g_col
+        if (MACRO == "128x64") begin : g_128x64
+          fakeram7_128x64 u_macro (
+              .clk    (clk),
+              .ce_in  (row_ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_wide[col*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (MACRO == "256x256") begin : g_256x256
+          fakeram7_256x256 u_macro (
+              .clk    (clk),
+              .ce_in  (row_ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_wide[col*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (MACRO == "64x256") begin : g_64x256
+          fakeram7_64x256 u_macro (
+              .clk    (clk),
+              .ce_in  (row_ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_wide[col*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else if (MACRO == "2048x39") begin : g_2048x39
+          fakeram7_2048x39 u_macro (
+              .clk    (clk),
+              .ce_in  (row_ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_wide[col*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end else begin : g_256x32
+          fakeram7_256x32 u_macro (
+              .clk    (clk),
+              .ce_in  (row_ce),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_wide[col*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_out (row_rdata[row][col*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
+      end
+    end
+
+    assign rdata = WIDTH'(row_rdata[row_sel_q]);
+
+  end
+
+endmodule
