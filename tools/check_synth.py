@@ -1,0 +1,83 @@
+#!/usr/bin/env python3
+# ============================================================================
+# check_synth.py
+# Reads the synthesis reports and tabulates slack per unit
+# ============================================================================
+
+import re
+import sys
+from pathlib import Path
+
+RESULT_KEYS = ("cells", "registers", "area", "worst slack", "total negative slack")
+ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)$")
+
+
+def fail(message):
+    print(f"synthesis report: {message}")
+    sys.exit(1)
+
+
+def read_results(path):
+    values = {}
+    for line in path.read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        key, _, value = line.rpartition(" ")
+        if key in RESULT_KEYS:
+            values[key] = float(value)
+        elif key not in ("cpu", "peak memory") and not line.startswith(("cpu", "peak memory")):
+            fail(f"unparsed line in {path.name}: {line}")
+    for key in RESULT_KEYS:
+        if key not in values:
+            fail(f"section '{key}' missing from {path.name}")
+    return values
+
+
+def unit_of(pin):
+    first = pin.split(".", 1)[0]
+    return first if first.startswith("u_") else "top"
+
+
+def read_endpoints(path):
+    worst = {}
+    count = 0
+    for line in path.read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        match = ENDPOINT.match(line.strip())
+        if not match:
+            fail(f"unparsed line in {path.name}: {line}")
+        count += 1
+        end, slack, start = match.group(1), float(match.group(2)), match.group(3)
+        unit = unit_of(end)
+        if unit not in worst or slack < worst[unit][0]:
+            worst[unit] = (slack, start, end)
+    if count == 0:
+        fail(f"no endpoints in {path.name}")
+    return worst
+
+
+def main():
+    out_dir = Path(sys.argv[1])
+    period = float(sys.argv[2])
+    results = read_results(out_dir / "results.rpt")
+    worst = read_endpoints(out_dir / "endpoints.rpt")
+    lines = [
+        f"cells                 {int(results['cells'])}",
+        f"registers             {int(results['registers'])}",
+        f"area                  {results['area']:.1f} um2",
+        f"worst slack           {results['worst slack']:.1f} ps at {period:.0f} ps",
+        f"total negative slack  {results['total negative slack']:.1f} ps",
+        "",
+        "unit            worst slack (ps)  path",
+    ]
+    for unit, (slack, start, end) in sorted(worst.items(), key=lambda item: item[1][0]):
+        lines.append(f"{unit:<15} {slack:>16.1f}  {start} -> {end}")
+    summary = "\n".join(lines)
+    (out_dir / "summary.txt").write_text(summary + "\n")
+    print(summary)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
