@@ -55,7 +55,6 @@ module vmt_ram_sp #(
   end else begin : g_macros
 
     logic [            ROWS-1:0][COLS*MACRO_WIDTH-1:0] row_rdata;
-    logic [           ROW_W-1:0]                       row_sel_q;
     logic [COLS*MACRO_WIDTH-1:0]                       wdata_wide;
     logic [    MACRO_ADDR_W-1:0]                       macro_addr;
     logic [           ROW_W-1:0]                       row_sel;
@@ -67,12 +66,6 @@ module vmt_ram_sp #(
       assign row_sel = ROW_W'(addr >> MACRO_ADDR_W);
     end else begin : g_one_row
       assign row_sel = '0;
-    end
-
-    always_ff @(posedge clk) begin
-      if (en && !we) begin
-        row_sel_q <= row_sel;
-      end
     end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
@@ -128,7 +121,19 @@ module vmt_ram_sp #(
       end
     end
 
-    assign rdata = WIDTH'(row_rdata[row_sel_q]);
+    if (ROWS > 1) begin : g_row_mux
+      logic [ROW_W-1:0] row_sel_q;
+
+      always_ff @(posedge clk) begin
+        if (en && !we) begin
+          row_sel_q <= row_sel;
+        end
+      end
+
+      assign rdata = WIDTH'(row_rdata[row_sel_q]);
+    end else begin : g_row_direct
+      assign rdata = WIDTH'(row_rdata[0]);
+    end
 
   end
 

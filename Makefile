@@ -1,0 +1,97 @@
+# ============================================================================
+# Makefile
+# Lint, test, elaboration, synthesis and mutant runs
+# ============================================================================
+
+include tools/tools.mk
+
+BUILD      := build
+TOP        := vmt_top
+RTL_F      := rtl/vmt_top.f
+MACROS     := $(sort $(wildcard dv/macros/*.sv))
+CHECKERS   := $(sort $(wildcard dv/checkers/*.sv))
+RTL_SRCS   := $(shell cat $(RTL_F))
+SEED       ?= 1
+ROOT       := $(CURDIR)
+PYPATH     := $(ROOT)/dv/model:$(ROOT)/dv/tb
+
+.PHONY: all ci lint test elab test-unit test-top synth mutants clean
+
+all: ci
+
+ci: lint test elab
+
+# ============================================================================
+# Lint
+# ============================================================================
+lint: $(BUILD)/lint/done
+
+$(BUILD)/lint/done: $(RTL_SRCS) $(MACROS) $(CHECKERS)
+	@mkdir -p $(BUILD)/lint
+	verible-verilog-format --verify $(RTL_SRCS) $(MACROS) $(CHECKERS)
+	verilator --lint-only -Wall --top-module $(TOP) $(RTL_SRCS) $(MACROS)
+	slang --quiet --top $(TOP) $(RTL_SRCS) $(MACROS)
+	verilator --lint-only -Wall -Wno-UNUSEDSIGNAL --top-module $(TOP) \
+	  $(RTL_SRCS) $(MACROS) $(CHECKERS)
+	slang --quiet --top $(TOP) $(RTL_SRCS) $(MACROS) $(CHECKERS)
+	@touch $@
+
+# ============================================================================
+# Elaboration checks
+# ============================================================================
+elab:
+	$(call gatesyn_elab,$(TOP),$(RTL_F),$(MACROS))
+
+# ============================================================================
+# Simulation
+# ============================================================================
+$(BUILD)/sim/top.f: $(RTL_F) $(MACROS) $(CHECKERS)
+	@mkdir -p $(dir $@)
+	cat $(RTL_F) > $@
+	for f in $(MACROS) $(CHECKERS); do echo $$f >> $@; done
+
+UNIT_BENCHES := ident track gather
+TOP_TESTS    := $(basename $(notdir $(sort $(wildcard dv/tb/test_top_*.py))))
+
+test: test-unit test-top
+	$(PYTHON) dv/check_results.py \
+	  $(foreach u,$(UNIT_BENCHES),$(BUILD)/unit/$(u)/results.xml) \
+	  $(foreach t,$(TOP_TESTS),$(BUILD)/top/$(t)/results.xml)
+
+test-unit: $(foreach u,$(UNIT_BENCHES),$(BUILD)/unit/$(u)/results.xml)
+
+$(BUILD)/unit/ident/results.xml: dv/unit/ident/files.f $(RTL_SRCS) dv/unit/ident/*.py dv/model/*.py
+	$(call cocotb_run,$(BUILD)/unit/ident,dv/unit/ident/files.f,vmt_ident,test_ident,$(ROOT)/dv/unit/ident:$(PYPATH),$(SEED))
+
+$(BUILD)/unit/track/results.xml: dv/unit/track/files.f $(RTL_SRCS) dv/unit/track/*.py dv/model/*.py
+	$(call cocotb_run,$(BUILD)/unit/track,dv/unit/track/files.f,vmt_track_pool,test_track_pool,$(ROOT)/dv/unit/track:$(PYPATH),$(SEED))
+
+$(BUILD)/unit/gather/results.xml: dv/unit/gather/files.f $(RTL_SRCS) dv/unit/gather/*.py dv/model/*.py
+	$(call cocotb_run,$(BUILD)/unit/gather,dv/unit/gather/files.f,vmt_gather,test_gather,$(ROOT)/dv/unit/gather:$(PYPATH),$(SEED))
+
+test-top: $(foreach t,$(TOP_TESTS),$(BUILD)/top/$(t)/results.xml)
+
+$(BUILD)/top/%/results.xml: dv/tb/%.py $(BUILD)/sim/top.f $(wildcard dv/tb/*.py) $(wildcard dv/model/*.py)
+	$(call cocotb_run,$(BUILD)/top/$*,$(BUILD)/sim/top.f,$(TOP),$*,$(PYPATH),$(SEED))
+
+clean:
+	rm -rf $(BUILD)
+
+# ============================================================================
+# Synthesis at the slow corner
+# ============================================================================
+FLOW_HOME   ?= /opt/orfs/flow
+ASAP7_LIB   := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SLOW_LIBS   := $(addprefix $(ASAP7_LIB)/,\
+                 asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                 asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                 asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                 asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                 asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+                 fakeram7_256x32.lib fakeram7_128x64.lib fakeram7_256x256.lib \
+                 fakeram7_64x256.lib fakeram7_2048x39.lib)
+PERIOD_PS   := 2500
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(call synth_run,$(TOP),$(RTL_F),syn/vmt_top.sdc,$(BUILD)/synth,$(SLOW_LIBS),$(PERIOD_PS))

@@ -1,0 +1,77 @@
+#!/usr/bin/env python3
+# ============================================================================
+# check_results.py
+# Reads cocotb result files and applies the known-issue list
+# ============================================================================
+
+import argparse
+import sys
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+
+def load_known(path):
+    known = {}
+    if path and Path(path).exists():
+        for line in Path(path).read_text().splitlines():
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            known[name] = reason.strip()
+    return known
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("results", nargs="+")
+    parser.add_argument("--known", default="dv/known_issues.txt")
+    args = parser.parse_args()
+    known = load_known(args.known)
+
+    passed, failed, known_failed, missing = 0, [], [], []
+    for result in args.results:
+        path = Path(result)
+        if not path.exists():
+            missing.append(result)
+            continue
+        code_file = path.with_name("sim.rc")
+        code = code_file.read_text().strip() if code_file.exists() else "missing"
+        if code != "0":
+            name = f"{path.parent.name}.simulator"
+            log = path.with_name("sim.log")
+            errors = [l for l in log.read_text().splitlines() if l.startswith("ERROR")] if log.exists() else []
+            for line in errors[:5]:
+                print(f"  {line}")
+            if name in known:
+                known_failed.append(name)
+            else:
+                failed.append(f"{name} (exit {code})")
+        root = ET.parse(path).getroot()
+        cases = list(root.iter("testcase"))
+        if not cases:
+            missing.append(result)
+        for case in cases:
+            name = f"{case.get('classname')}.{case.get('name')}"
+            bad = case.find("failure") is not None or case.find("error") is not None
+            if not bad:
+                passed += 1
+            elif name in known or case.get("name") in known:
+                known_failed.append(name)
+            else:
+                failed.append(name)
+
+    for name in failed:
+        print(f"FAIL {name}")
+    for name in known_failed:
+        print(f"KNOWN {name}: {known.get(name, '')}")
+    for result in missing:
+        print(f"NO TESTS RAN {result}")
+    if known_failed:
+        print(f"known issues: {len(known_failed)} failing tests listed in {args.known}")
+    print(f"{passed} passed, {len(failed) + len(missing)} failed")
+    return 1 if failed or missing else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
