@@ -1,0 +1,85 @@
+..
+   ===========================================================================
+   design_review.rst
+   Faults found in the plan and their coverage
+   ===========================================================================
+
+=====================
+Design review results
+=====================
+
+1 Findings
+==========
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each finding below was shown by a concrete case.
+The table gives the case, its severity, the fix and the test or run that
+covers it. Test names refer to the cocotb modules in ``dv/`` and are run by
+``make test`` unless stated otherwise.
+
+.. table:: Review findings
+
+   =====  ===============================================  ========  ==============================================  ==============================
+   Id     Failing case                                     Severity  Fix                                             Covered by
+   =====  ===============================================  ========  ==============================================  ==============================
+   DR-1   The two smallest offsets were chosen before the  high      Every track is looked up, the engine keeps the  unit/track, test_top_modes
+          lookup, so a high pT on a larger offset was                two highest pT values. Four table copies, one
+          lost and the decision bit was wrong.                       per engine pair on alternate cycles.
+   DR-2   Threefold mode requested the empty central M2    high      The first hit M2 neighbour in configured order  unit/ident, test_top_corners
+          sector, so threefold never formed a track.                 is taken, else the central sector.
+   DR-3   A pending commit absorbed later shadow writes.   medium    COMMIT_PENDING, with shadow writes and a        test_top_modes
+                                                                     second commit refused with PSLVERR.
+   DR-4   Spy rows of one identifier came from different   medium    Input recording stops at a pop boundary and     test_top_spy
+          crossings, and a freeze could half-write a row.            output recording when that crossing's word
+                                                                     has left.
+   DR-5   A latency decrease of 5 cycles discarded a       low       Crossings are discarded only when their         test_top_latency
+          crossing.                                                  release would not be later than the last one.
+   DR-6   An error read popped the marker that recovery    high      An error pop keeps a head with flag1 set at     test_top_sync
+          needed, losing about 256 crossings.                        RESTART_ID − 1 and RESTART_ID, and a full lane
+                                                                     holding a marker drops it and hunts again.
+   DR-7   A restart reused identifiers still open in the   high      A restart needs the 52 identifiers from         test_top_sync
+          ring after leaving injection.                              RESTART_ID to be closed.
+   DR-8   An aborted crossing stayed open, so its held     medium    A crossing closes at its deadline. Replies for  test_top_replies
+          request could leave and late replies were                  closed crossings are LATE.
+          flagged MISMATCH or lost.
+   DR-9   A latency decrease skips crossings, and a flag   medium    None to the mechanism. The gap is declared     test_top_latency
+          error inside the gap has no word.                          with RESYNC and bounded, and its flags are
+                                                                     still checked.
+   DR-10  The pT index did not fit 4,096 entries.          medium    Folded 12-bit index with an offset in M1 pads   unit/track
+                                                                     of the seed region, shown to cover the
+                                                                     largest field registers.
+   DR-11  Three adjacent worst-case crossings time out.    medium    None to the mechanism. The capacity is stated   test_top_capacity
+                                                                     and target-2 traffic respects it.
+   DR-12  Multi-port arrays exceed the RAM rule.           low       Multi-port arrays are flop register files.      make synth
+   =====  ===============================================  ========  ==============================================  ==============================
+
+2 Second review
+===============
+
+A second reading of the plan found the cases below. Each held for the plan
+and was fixed in the specification before the RTL was written.
+
+.. table:: Second review findings
+
+   =====  ===============================================  ========  ==============================================  ==============================
+   Id     Failing case                                     Severity  Fix                                             Covered by
+   =====  ===============================================  ========  ==============================================  ==============================
+   SR-1   A flag1 error on one lane four crossings before  high      An error pop keeps a flag1 head only at         test_top_sync
+          the restart identifier is kept as a marker, and            RESTART_ID − 1 and RESTART_ID, and a marker
+          reading restarts with that lane misaligned                 must also carry flag0 equal to bit 0 of
+          without SYNC.                                              RESTART_ID.
+   SR-2   A recovery inside a latency-decrease gap lets a  high      A count of discards is replaced by one rule     test_top_latency
+          new crossing queue behind older releases, so               for every pop: it is discarded unless its
+          its word is late or lost.                                  release is later than the last one queued.
+   SR-3   After two worst-case crossings the four-list     medium    The queue holds 16 lists, and BUSY counts as    test_top_capacity
+          queue overflows and ordinary crossings are                 a failure in the target-2 run.
+          rejected with BUSY.
+   SR-4   The permitted target-2 traffic exceeds the       medium    Target-2 traffic needs six empty crossings     test_top_capacity
+          pool's capacity, so a later worst-case crossing            after a single worst-case crossing and twelve
+          times out.                                                 after a pair.
+   SR-5   Discarding a presented request at the abort      medium    A presented request stays unchanged until it    test_top_replies, request
+          breaks the valid/ready contract.                           is taken, and its reply is LATE.                stability assertion
+   SR-6   Reading starts on the cycle after the last       medium    The first pop is five cycles after the last     test_top_sync
+          marker, so one cycle of arrival jitter empties             marker is taken, and the port contract allows
+          the slowest lane at a pop.                                 ±2 cycles of jitter.
+   =====  ===============================================  ========  ==============================================  ==============================

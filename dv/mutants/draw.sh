@@ -1,0 +1,52 @@
+#!/usr/bin/env bash
+# ============================================================================
+# draw.sh
+# Draws RTL lines for mutants and appends them to the table
+# ============================================================================
+# usage: draw.sh COUNT [SEED]   (half of the rows from control lines)
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+count=${1:-30}
+seed=${2:-vagos}
+table=dv/mutants/mutants.tsv
+work=$(mktemp -d)
+trap 'rm -rf "$work"' EXIT
+
+# unit files only: no package, top, wrappers or synchronizer
+units=$(grep -E '^rtl/vmt_' rtl/vmt_top.f \
+  | grep -Ev 'vmt_(pkg|top|ram_sp|reset_sync)\.sv$')
+
+# lines that one operator of the fixed list applies to
+operators='==|!=|&&|\|\||[^<]<[^<=]|[^>]>[^>=]| \+ | - |1'"'"'b[01]|!\w'
+for file in $units; do
+  grep -nE "$operators" "$file" \
+    | grep -Ev '^[0-9]+:\s*(//|/\*|\*|logic|input|output|localparam|parameter|typedef|import|assert|assume|cover|`)' \
+    | sed "s|^|$file:|" || true
+done > "$work/all"
+
+# control lines: conditions, handshakes, enables and states
+grep -E 'if \(|case|valid|ready|state|_en\b|enable|&&|\|\|' "$work/all" > "$work/control" || true
+grep -vE 'if \(|case|valid|ready|state|_en\b|enable|&&|\|\|' "$work/all" > "$work/data" || true
+
+# skip lines already in the table
+if [[ -f $table ]]; then
+  cut -f3,4 "$table" | tail -n +2 | tr '\t' ':' > "$work/used"
+else
+  printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n' > "$table"
+  : > "$work/used"
+fi
+for class in control data; do
+  awk -F: 'NR==FNR {used[$1":"$2]=1; next} !(($1":"$2) in used)' \
+    "$work/used" "$work/$class" > "$work/$class.free"
+done
+
+half=$((count / 2))
+shuf -n "$half" --random-source=<(yes "$seed") "$work/control.free" \
+  | sed 's/^/control:/' > "$work/pick"
+shuf -n "$((count - half))" --random-source=<(yes "$seed") "$work/data.free" \
+  | sed 's/^/data:/' >> "$work/pick"
+
+next=$(($(tail -n +2 "$table" | wc -l) + 1))
+python3 dv/mutants/operator.py "$work/pick" "$next" >> "$table"
+echo "table: $(($(wc -l < "$table") - 1)) rows"

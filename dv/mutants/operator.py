@@ -1,0 +1,58 @@
+#!/usr/bin/env python3
+# ============================================================================
+# operator.py
+# Picks the fault of each drawn line from a fixed operator list
+# ============================================================================
+
+import re
+import sys
+
+# first operator that applies wins
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<=\s)>=(?=\s)", ">"),
+    (r"(?<=\s)>(?=\s)", ">="),
+    (r"(?<=[^<\s])\s<\s", " <= "),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r"!(?=\w)", ""),
+]
+
+TESTS = {
+    "ident": "unit/ident",
+    "track": "unit/track",
+    "gather": "unit/gather",
+}
+
+
+def unit_of(path):
+    name = path.split("/")[-1].removeprefix("vmt_").removesuffix(".sv")
+    for unit in ("align", "ident", "dispatch", "gather", "track", "pt_lut", "decision", "regs", "spy", "lane_fifo"):
+        if name.startswith(unit):
+            return {"pt_lut": "track", "lane_fifo": "align"}.get(unit, unit)
+    return name
+
+
+def main():
+    picks, next_id = sys.argv[1], int(sys.argv[2])
+    for entry in open(picks).read().splitlines():
+        klass, path, number, text = entry.split(":", 3)
+        for pattern, replacement in OPERATORS:
+            new, done = re.subn(pattern, replacement, text, count=1)
+            if done:
+                break
+        else:
+            continue
+        unit = unit_of(path)
+        test = TESTS.get(unit, "top/test_top_random")
+        print(f"M{next_id:02d}\t{unit}\t{path}\t{number}\t{klass}\t{text.strip()}\t{new.strip()}\t{test}")
+        next_id += 1
+
+
+if __name__ == "__main__":
+    main()

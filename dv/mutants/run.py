@@ -1,0 +1,90 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py
+# Applies each mutant to a copy of the RTL and runs its test
+# ============================================================================
+
+import argparse
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+TIMEOUT_S = 1200
+
+
+def load(units):
+    rows = []
+    lines = TABLE.read_text().splitlines()
+    header = lines[0].split("\t")
+    for line in lines[1:]:
+        row = dict(zip(header, line.split("\t")))
+        if not units or row["unit"] in units:
+            rows.append(row)
+    return rows
+
+
+def run_one(row, build):
+    work = build / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line gone"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    target.write_text("".join(lines))
+
+    result = f"build/{row['test']}/results.xml"
+    try:
+        subprocess.run(["make", "-C", str(work), result], capture_output=True, timeout=TIMEOUT_S)
+    except subprocess.TimeoutExpired:
+        return row, "timeout"
+    log = work / "build" / row["test"] / "sim.log"
+    if not (work / result).exists():
+        return row, "no build"
+    check = subprocess.run(
+        [sys.executable, str(ROOT / "dv/check_results.py"), str(work / result), "--known", "/dev/null"],
+        capture_output=True,
+        text=True,
+    )
+    if log.exists() and "did not compile" in log.read_text():
+        return row, "no build"
+    return row, "killed" if check.returncode else "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", nargs="*", default=[])
+    parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    build = ROOT / "build/mutants"
+    build.mkdir(parents=True, exist_ok=True)
+    rows = load(args.units)
+    if not rows:
+        print("no mutants selected")
+        return 1
+    with ThreadPoolExecutor(args.jobs) as pool:
+        outcomes = list(pool.map(lambda row: run_one(row, build), rows))
+    waived = {line.split()[0] for line in (ROOT / "dv/mutants/waived.txt").read_text().splitlines()
+              if line and not line.startswith("#")} if (ROOT / "dv/mutants/waived.txt").exists() else set()
+    bad = 0
+    for row, outcome in outcomes:
+        note = ""
+        if outcome != "killed":
+            if row["id"] in waived:
+                note = " (waived)"
+            else:
+                bad += 1
+        print(f"{row['id']}  {row['unit']:<9} {outcome:<9} {row['file']}:{row['line']}  {row['test']}{note}")
+    killed = sum(1 for _, outcome in outcomes if outcome == "killed")
+    print(f"{killed} passed, {bad} failed")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
