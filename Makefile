@@ -28,7 +28,7 @@ lint: $(BUILD)/lint/done
 
 $(BUILD)/lint/done: $(RTL_SRCS) $(MACROS) $(CHECKERS)
 	@mkdir -p $(BUILD)/lint
-	verible-verilog-format --verify $(RTL_SRCS) $(MACROS) $(CHECKERS)
+	for f in $(RTL_SRCS) $(MACROS) $(CHECKERS); do verible-verilog-format --verify $$f || exit 1; done
 	verilator --lint-only -Wall --top-module $(TOP) $(RTL_SRCS) $(MACROS)
 	slang --quiet --top $(TOP) $(RTL_SRCS) $(MACROS)
 	verilator --lint-only -Wall -Wno-UNUSEDSIGNAL --top-module $(TOP) \

@@ -1,0 +1,17 @@
+rtl/vmt_pkg.sv
+rtl/vmt_reset_sync.sv
+rtl/vmt_ram_sp.sv
+rtl/vmt_lane_fifo.sv
+rtl/vmt_align.sv
+rtl/vmt_ident_eval.sv
+rtl/vmt_ident.sv
+rtl/vmt_dispatch.sv
+rtl/vmt_gather.sv
+rtl/vmt_pt_lut.sv
+rtl/vmt_track_engine.sv
+rtl/vmt_track_pool.sv
+rtl/vmt_decision_queue.sv
+rtl/vmt_decision.sv
+rtl/vmt_regs.sv
+rtl/vmt_spy.sv
+rtl/vmt_top.sv
