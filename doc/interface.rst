@@ -668,7 +668,8 @@ While ``rst_n`` is low no lane word is taken, ``req_valid`` and ``dec_valid``
 are low, ``irq`` is low and ``pready`` is low, so no APB transfer completes.
 After release every register holds its reset value, the FIFOs and the ring are
 empty, and the first crossing follows the first-start procedure once ENABLE is
-set. There is one clock domain, so a reset of the domain is a reset of the
+set. The static tables, the pT table and the spy RAMs are not cleared by reset,
+so software writes every table entry after power-up. There is one clock domain, so a reset of the domain is a reset of the
 block.
 
 14 Meeting requests

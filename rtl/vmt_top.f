@@ -4,6 +4,7 @@ rtl/vmt_ram_sp.sv
 rtl/vmt_lane_fifo.sv
 rtl/vmt_align.sv
 rtl/vmt_ident_eval.sv
+rtl/vmt_ident_compact.sv
 rtl/vmt_ident.sv
 rtl/vmt_dispatch.sv
 rtl/vmt_gather.sv
