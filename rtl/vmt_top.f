@@ -13,6 +13,7 @@ rtl/vmt_track_engine.sv
 rtl/vmt_track_pool.sv
 rtl/vmt_decision_queue.sv
 rtl/vmt_decision.sv
+rtl/vmt_regs_counter.sv
 rtl/vmt_regs.sv
 rtl/vmt_spy.sv
 rtl/vmt_top.sv

@@ -1,0 +1,661 @@
+// ============================================================================
+// vmt_regs.sv
+// APB4 register file, configuration banks and counters
+// ============================================================================
+
+module vmt_regs
+  import vmt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB4 slave
+    input  logic                  psel,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // phases are tracked from psel, the checker holds penable to the protocol
+    input  logic                  penable,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                  pwrite,
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic [APB_DATA_W-1:0] pwdata,
+    input  logic [           3:0] pstrb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // protection level carries no meaning in this block
+    input  logic [           2:0] pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
+
+    // configuration
+    output cfg_bank_t [1:0] regs_all_cfg_bank,
+    output logic            regs_all_active_bank,
+    output logic            regs_all_active_lut_bank,
+    output logic            regs_align_enable,
+    output logic            regs_all_half,
+    output tbl_wr_t         regs_all_tbl_wr,
+    output pt_wr_t          regs_pool_pt_wr,
+
+    // spy
+    output logic                      regs_spy_freeze,
+    output logic      [NUM_FLAGS-1:0] regs_spy_freeze_mask,
+    output spy_req_t                  regs_spy_req,
+    input  spy_resp_t                 spy_regs_resp,
+    input  logic                      spy_regs_frozen,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // spy errors come back on the response, the level is for the checker
+    input  logic                      spy_regs_busy,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // status and events
+    input logic                              align_regs_commit_ok,
+    input align_status_t                     align_regs_status,
+    input logic                              align_regs_ev_lost,
+    input logic                              align_regs_ev_recovery,
+    input logic                              disp_regs_idle,
+    input logic          [NUM_REQ_LANES-1:0] gath_regs_ev_late,
+    input logic          [              1:0] dec_regs_bank_busy,
+    input logic          [              1:0] dec_regs_lut_busy,
+    input logic                              dec_regs_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the flags are counted
+    input dec_word_t                         dec_regs_word,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic irq
+);
+
+  // ==========================================================================
+  // Register map
+  // ==========================================================================
+  localparam logic [31:0] ID_VALUE = 32'h564D_5450;
+  localparam int unsigned NUM_COUNTERS = 4 + NUM_FLAGS;
+  localparam int unsigned CNT_WORDS = 0;
+  localparam int unsigned CNT_LOST = 1;
+  localparam int unsigned CNT_RECOVERY = 2;
+  localparam int unsigned CNT_LATE = 3;
+  localparam int unsigned CNT_FLAG0 = 4;
+  localparam int unsigned SPY_BUF_WORDS = 29;
+  localparam logic [5:0] SPY_CMD_ADDR = 6'd32;
+
+  localparam cfg_bank_t CFG_RESET = '{
+      opmode: OP_NORMAL,
+      coinc: COINC_FOUR,
+      restart_id: '0,
+      latency: LAT_W'(200),
+      cap: CAP_W'(MAX_CAND),
+      threshold: '0,
+      foi_y: {3'd1, 3'd1, 3'd1, 3'd1},
+      foi_x: {5'd5, 5'd3, 5'd5, 5'd16}
+  };
+
+  typedef enum logic [4:0] {
+    SEL_NONE,
+    SEL_ID,
+    SEL_CTRL,
+    SEL_STATUS,
+    SEL_ERR,
+    SEL_IRQ_EN,
+    SEL_HALF,
+    SEL_FREEZE_MASK,
+    SEL_LANE_ERR0,
+    SEL_LANE_ERR1,
+    SEL_NOT_READY0,
+    SEL_NOT_READY1,
+    SEL_MODE,
+    SEL_CAP,
+    SEL_LATENCY,
+    SEL_THRESHOLD,
+    SEL_RESTART_ID,
+    SEL_FOI_X,
+    SEL_FOI_Y,
+    SEL_COUNTER,
+    SEL_GEO,
+    SEL_NBR,
+    SEL_M1WIN,
+    SEL_PT,
+    SEL_SPY
+  } reg_sel_e;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  logic                               enable_q;
+  logic                               freeze_q;
+  logic                               commit_pending_q;
+  logic                               lut_pending_q;
+  logic                               active_bank_q;
+  logic                               active_lut_bank_q;
+  logic      [   NUM_FLAGS-1:0]       err_q;
+  logic      [   NUM_FLAGS-1:0]       irq_en_q;
+  logic                               half_q;
+  logic      [   NUM_FLAGS-1:0]       freeze_mask_q;
+  cfg_bank_t                          shadow_q;
+  cfg_bank_t [             1:0]       bank_q;
+  logic                               idle_cond_q;
+
+  // transfer captured in its setup cycle
+  logic                               apb_busy_q;
+  reg_sel_e                           apb_sel_q;
+  logic                               apb_write_q;
+  logic      [            11:2]       apb_index_q;
+  logic      [  APB_DATA_W-1:0]       apb_wdata_q;
+  logic                               reply_q;
+  logic                               reply_err_q;
+  logic      [  APB_DATA_W-1:0]       reply_rdata_q;
+  logic                               spy_wait_q;
+
+  // counters
+  logic      [NUM_COUNTERS-1:0]       cnt_clear;
+  logic      [NUM_COUNTERS-1:0][ 3:0] cnt_incr_s1;
+  logic      [NUM_COUNTERS-1:0][31:0] cnt_value;
+
+  // ==========================================================================
+  // Block idle
+  // ==========================================================================
+  // The condition must hold for two cycles because a crossing popped in cycle
+  // t may already have left reading while its bank busy bit rises at t + 2.
+  logic                               idle_cond;
+  logic                               block_idle;
+
+  assign idle_cond = !enable_q && !align_regs_status.reading && !align_regs_status.hunting &&
+      (dec_regs_bank_busy == 2'b00) && disp_regs_idle;
+  assign block_idle = idle_cond && idle_cond_q;
+
+  // Nothing is in flight out of reset, so the block starts idle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_cond_q <= 1'b1;
+    end else begin
+      idle_cond_q <= idle_cond;
+    end
+  end
+
+  // ==========================================================================
+  // Address decode
+  // ==========================================================================
+  reg_sel_e addr_sel;
+
+  always_comb begin
+    addr_sel = SEL_NONE;
+    if (paddr[15:8] == 8'h00) begin
+      unique case (paddr[7:0])
+        8'h00:   addr_sel = SEL_ID;
+        8'h04:   addr_sel = SEL_CTRL;
+        8'h08:   addr_sel = SEL_STATUS;
+        8'h0C:   addr_sel = SEL_ERR;
+        8'h10:   addr_sel = SEL_IRQ_EN;
+        8'h14:   addr_sel = SEL_HALF;
+        8'h18:   addr_sel = SEL_FREEZE_MASK;
+        8'h20:   addr_sel = SEL_LANE_ERR0;
+        8'h24:   addr_sel = SEL_LANE_ERR1;
+        8'h28:   addr_sel = SEL_NOT_READY0;
+        8'h2C:   addr_sel = SEL_NOT_READY1;
+        8'h40:   addr_sel = SEL_MODE;
+        8'h44:   addr_sel = SEL_CAP;
+        8'h48:   addr_sel = SEL_LATENCY;
+        8'h4C:   addr_sel = SEL_THRESHOLD;
+        8'h50:   addr_sel = SEL_RESTART_ID;
+        8'h54:   addr_sel = SEL_FOI_X;
+        8'h58:   addr_sel = SEL_FOI_Y;
+        default: addr_sel = SEL_NONE;
+      endcase
+    end else if (paddr[15:8] == 8'h01) begin
+      if (paddr[7:2] < 6'(NUM_COUNTERS)) begin
+        addr_sel = SEL_COUNTER;
+      end
+    end else if (paddr[15:10] == 6'b0000_01) begin
+      if (paddr[9:2] < 8'(NUM_SECTORS)) begin
+        addr_sel = SEL_GEO;
+      end
+    end else if (paddr[15:12] == 4'h1) begin
+      if (paddr[11:4] < 8'(NUM_SECTORS)) begin
+        addr_sel = SEL_NBR;
+      end
+    end else if (paddr[15:12] == 4'h2) begin
+      if ((paddr[11:10] != 2'd3) && (paddr[9:2] < 8'(NUM_SECTORS))) begin
+        addr_sel = SEL_M1WIN;
+      end
+    end else if (paddr[15:12] == 4'h4) begin
+      addr_sel = SEL_PT;
+    end else if (paddr[15:8] == 8'h80) begin
+      if ((paddr[7:2] < 6'(SPY_BUF_WORDS)) || (paddr[7:2] == SPY_CMD_ADDR)) begin
+        addr_sel = SEL_SPY;
+      end
+    end
+    if (paddr[1:0] != 2'b00) begin
+      addr_sel = SEL_NONE;
+    end
+  end
+
+  // ==========================================================================
+  // Refusals
+  // ==========================================================================
+  logic addr_read_only;
+  logic addr_write_only;
+  logic shadow_range_err;
+  logic access_err;
+
+  assign addr_read_only = (addr_sel == SEL_ID) || (addr_sel == SEL_STATUS) ||
+      (addr_sel == SEL_LANE_ERR0) || (addr_sel == SEL_LANE_ERR1) ||
+      (addr_sel == SEL_NOT_READY0) || (addr_sel == SEL_NOT_READY1);
+  assign addr_write_only = (addr_sel == SEL_GEO) || (addr_sel == SEL_NBR) ||
+      (addr_sel == SEL_M1WIN) || (addr_sel == SEL_PT);
+
+  always_comb begin
+    shadow_range_err = 1'b0;
+    unique case (addr_sel)
+      SEL_MODE:    shadow_range_err = (pwdata[5:4] == 2'd3);
+      SEL_CAP:     shadow_range_err = (pwdata < 32'd1) || (pwdata > 32'(MAX_CAND));
+      SEL_LATENCY: shadow_range_err = (pwdata < 32'(LAT_MIN)) || (pwdata > 32'(LAT_MAX));
+      default:     shadow_range_err = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    access_err = 1'b0;
+    if (addr_sel == SEL_NONE) begin
+      access_err = 1'b1;
+    end else if (!pwrite) begin
+      access_err = addr_write_only;
+    end else begin
+      unique case (addr_sel)
+        SEL_CTRL: begin
+          access_err = (pwdata[1] && commit_pending_q) || (pwdata[2] && lut_pending_q);
+        end
+        SEL_MODE, SEL_CAP, SEL_LATENCY, SEL_THRESHOLD, SEL_RESTART_ID, SEL_FOI_X, SEL_FOI_Y: begin
+          access_err = commit_pending_q || shadow_range_err;
+        end
+        SEL_HALF, SEL_GEO, SEL_NBR, SEL_M1WIN: begin
+          access_err = !block_idle;
+        end
+        SEL_PT: begin
+          access_err = lut_pending_q || dec_regs_lut_busy[!active_lut_bank_q];
+        end
+        default: begin
+          access_err = addr_read_only;
+        end
+      endcase
+      if (pstrb != 4'hF) begin
+        access_err = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+  logic [31:0] read_data;
+  logic [31:0] status_word;
+  logic [31:0] counter_read;
+
+  assign status_word = {
+    17'd0,
+    align_regs_status.last_id,
+    spy_regs_frozen,
+    active_lut_bank_q,
+    active_bank_q,
+    block_idle,
+    lut_pending_q,
+    commit_pending_q,
+    align_regs_status.hunting,
+    align_regs_status.reading
+  };
+
+  always_comb begin
+    counter_read = '0;
+    for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
+      if (paddr[5:2] == 4'(counter)) begin
+        counter_read = cnt_value[counter];
+      end
+    end
+  end
+
+  always_comb begin
+    read_data = '0;
+    unique case (addr_sel)
+      SEL_ID:          read_data = ID_VALUE;
+      SEL_CTRL:        read_data = {28'd0, freeze_q, 2'b00, enable_q};
+      SEL_STATUS:      read_data = status_word;
+      SEL_ERR:         read_data = 32'(err_q);
+      SEL_IRQ_EN:      read_data = 32'(irq_en_q);
+      SEL_HALF:        read_data = 32'(half_q);
+      SEL_FREEZE_MASK: read_data = 32'(freeze_mask_q);
+      SEL_LANE_ERR0:   read_data = align_regs_status.lane_err[31:0];
+      SEL_LANE_ERR1:   read_data = 32'(align_regs_status.lane_err[NUM_LANES-1:32]);
+      SEL_NOT_READY0:  read_data = align_regs_status.lane_not_ready[31:0];
+      SEL_NOT_READY1:  read_data = 32'(align_regs_status.lane_not_ready[NUM_LANES-1:32]);
+      SEL_MODE:        read_data = {26'd0, shadow_q.opmode, 3'd0, shadow_q.coinc};
+      SEL_CAP:         read_data = 32'(shadow_q.cap);
+      SEL_LATENCY:     read_data = 32'(shadow_q.latency);
+      SEL_THRESHOLD:   read_data = 32'(shadow_q.threshold);
+      SEL_RESTART_ID:  read_data = 32'(shadow_q.restart_id);
+      SEL_FOI_X: begin
+        read_data = {
+          3'd0,
+          shadow_q.foi_x[FOI_M5],
+          3'd0,
+          shadow_q.foi_x[FOI_M4],
+          3'd0,
+          shadow_q.foi_x[FOI_M2],
+          3'd0,
+          shadow_q.foi_x[FOI_M1]
+        };
+      end
+      SEL_FOI_Y: begin
+        read_data = {
+          5'd0,
+          shadow_q.foi_y[FOI_M5],
+          5'd0,
+          shadow_q.foi_y[FOI_M4],
+          5'd0,
+          shadow_q.foi_y[FOI_M2],
+          5'd0,
+          shadow_q.foi_y[FOI_M1]
+        };
+      end
+      SEL_COUNTER:     read_data = counter_read;
+      default:         read_data = '0;
+    endcase
+  end
+
+  // ==========================================================================
+  // APB transfer
+  // ==========================================================================
+  // A transfer is captured in its setup cycle and answered from flops in its
+  // access cycle. One captured in an access cycle (reset released during its
+  // setup) is answered one cycle later.
+  logic apb_capture;
+  logic spy_done;
+  logic wr_en;
+
+  assign apb_capture = psel && !apb_busy_q;
+  assign spy_done = spy_wait_q && spy_regs_resp.ready;
+  assign wr_en = reply_q && apb_write_q && !reply_err_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_busy_q    <= 1'b0;
+      apb_sel_q     <= SEL_NONE;
+      apb_write_q   <= 1'b0;
+      apb_index_q   <= '0;
+      apb_wdata_q   <= '0;
+      reply_q       <= 1'b0;
+      reply_err_q   <= 1'b0;
+      reply_rdata_q <= '0;
+      spy_wait_q    <= 1'b0;
+    end else begin
+      if (apb_capture) begin
+        apb_busy_q    <= 1'b1;
+        apb_sel_q     <= addr_sel;
+        apb_write_q   <= pwrite;
+        apb_index_q   <= paddr[11:2];
+        apb_wdata_q   <= pwdata;
+        reply_q       <= !((addr_sel == SEL_SPY) && !access_err);
+        reply_err_q   <= access_err;
+        reply_rdata_q <= (pwrite || access_err) ? '0 : read_data;
+        spy_wait_q    <= (addr_sel == SEL_SPY) && !access_err;
+      end else if (reply_q || spy_done) begin
+        apb_busy_q <= 1'b0;
+        reply_q    <= 1'b0;
+        spy_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  assign pready  = reply_q || spy_done;
+  assign pslverr = (reply_q && reply_err_q) || (spy_done && spy_regs_resp.err);
+
+  always_comb begin
+    prdata = '0;
+    if (reply_q) begin
+      prdata = reply_rdata_q;
+    end else if (spy_done && !apb_write_q) begin
+      prdata = spy_regs_resp.data;
+    end
+  end
+
+  // spy window, held until the spy answers
+  assign regs_spy_req.valid = spy_wait_q;
+  assign regs_spy_req.write = apb_write_q;
+  assign regs_spy_req.addr  = apb_index_q[7:2];
+  assign regs_spy_req.data  = apb_wdata_q;
+
+  // ==========================================================================
+  // Control registers
+  // ==========================================================================
+  logic wr_ctrl;
+  logic wr_err;
+  logic freeze_hit;
+  logic commit_apply;
+  logic lut_swap_apply;
+
+  assign wr_ctrl = wr_en && (apb_sel_q == SEL_CTRL);
+  assign wr_err = wr_en && (apb_sel_q == SEL_ERR);
+  assign freeze_hit = dec_regs_valid && ((dec_regs_word.flags & freeze_mask_q) != '0);
+
+  // A freeze by a masked flag sets CTRL.FREEZE, so software restarts recording
+  // by clearing it as for a freeze it wrote itself.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+      freeze_q <= 1'b0;
+    end else begin
+      if (wr_ctrl) begin
+        enable_q <= apb_wdata_q[0];
+      end
+      if (freeze_hit) begin
+        freeze_q <= 1'b1;
+      end else if (wr_ctrl) begin
+        freeze_q <= apb_wdata_q[3];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_en_q      <= '0;
+      half_q        <= 1'b0;
+      freeze_mask_q <= '0;
+    end else begin
+      if (wr_en && (apb_sel_q == SEL_IRQ_EN)) begin
+        irq_en_q <= apb_wdata_q[NUM_FLAGS-1:0];
+      end
+      if (wr_en && (apb_sel_q == SEL_HALF)) begin
+        half_q <= apb_wdata_q[0];
+      end
+      if (wr_en && (apb_sel_q == SEL_FREEZE_MASK)) begin
+        freeze_mask_q <= apb_wdata_q[NUM_FLAGS-1:0];
+      end
+    end
+  end
+
+  // sticky errors, a new flag wins over its clear
+  logic [NUM_FLAGS-1:0] err_set;
+  logic [NUM_FLAGS-1:0] err_clear;
+
+  assign err_set   = dec_regs_valid ? dec_regs_word.flags : '0;
+  assign err_clear = wr_err ? apb_wdata_q[NUM_FLAGS-1:0] : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_q <= '0;
+    end else if (wr_err || dec_regs_valid) begin
+      err_q <= (err_q & ~err_clear) | err_set;
+    end
+  end
+
+  assign irq = |(err_q & irq_en_q);
+
+  // ==========================================================================
+  // Shadow registers
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_q <= CFG_RESET;
+    end else if (wr_en) begin
+      unique case (apb_sel_q)
+        SEL_MODE: begin
+          shadow_q.coinc  <= coinc_e'(apb_wdata_q[0]);
+          shadow_q.opmode <= opmode_e'(apb_wdata_q[5:4]);
+        end
+        SEL_CAP:        shadow_q.cap <= apb_wdata_q[CAP_W-1:0];
+        SEL_LATENCY:    shadow_q.latency <= apb_wdata_q[LAT_W-1:0];
+        SEL_THRESHOLD:  shadow_q.threshold <= apb_wdata_q[PT_W-1:0];
+        SEL_RESTART_ID: shadow_q.restart_id <= apb_wdata_q[ID_W-1:0];
+        SEL_FOI_X: begin
+          shadow_q.foi_x[FOI_M1] <= apb_wdata_q[4:0];
+          shadow_q.foi_x[FOI_M2] <= apb_wdata_q[12:8];
+          shadow_q.foi_x[FOI_M4] <= apb_wdata_q[20:16];
+          shadow_q.foi_x[FOI_M5] <= apb_wdata_q[28:24];
+        end
+        SEL_FOI_Y: begin
+          shadow_q.foi_y[FOI_M1] <= apb_wdata_q[2:0];
+          shadow_q.foi_y[FOI_M2] <= apb_wdata_q[10:8];
+          shadow_q.foi_y[FOI_M4] <= apb_wdata_q[18:16];
+          shadow_q.foi_y[FOI_M5] <= apb_wdata_q[26:24];
+        end
+        default:        ;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Commit and pT swap
+  // ==========================================================================
+  // A pending change is applied in a cycle before a pop (or any cycle while
+  // reading is stopped) once the standby bank has no crossing in flight. The
+  // flip takes effect from the next cycle.
+  assign commit_apply = commit_pending_q && align_regs_commit_ok &&
+      !dec_regs_bank_busy[!active_bank_q];
+  assign lut_swap_apply = lut_pending_q && align_regs_commit_ok &&
+      !dec_regs_lut_busy[!active_lut_bank_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_pending_q  <= 1'b0;
+      lut_pending_q     <= 1'b0;
+      active_bank_q     <= 1'b0;
+      active_lut_bank_q <= 1'b0;
+    end else begin
+      if (commit_apply) begin
+        commit_pending_q <= 1'b0;
+        active_bank_q    <= !active_bank_q;
+      end else if (wr_ctrl && apb_wdata_q[1]) begin
+        commit_pending_q <= 1'b1;
+      end
+      if (lut_swap_apply) begin
+        lut_pending_q     <= 1'b0;
+        active_lut_bank_q <= !active_lut_bank_q;
+      end else if (wr_ctrl && apb_wdata_q[2]) begin
+        lut_pending_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_q <= {CFG_RESET, CFG_RESET};
+    end else if (commit_apply) begin
+      bank_q[!active_bank_q] <= shadow_q;
+    end
+  end
+
+  assign regs_all_cfg_bank        = bank_q;
+  assign regs_all_active_bank     = active_bank_q;
+  assign regs_all_active_lut_bank = active_lut_bank_q;
+  assign regs_align_enable        = enable_q;
+  assign regs_all_half            = half_q;
+  assign regs_spy_freeze          = freeze_q;
+  assign regs_spy_freeze_mask     = freeze_mask_q;
+
+  // ==========================================================================
+  // Table writes
+  // ==========================================================================
+  logic tbl_wr_en;
+  logic pt_wr_en;
+
+  assign tbl_wr_en = wr_en &&
+      ((apb_sel_q == SEL_GEO) || (apb_sel_q == SEL_NBR) || (apb_sel_q == SEL_M1WIN));
+  assign pt_wr_en = wr_en && (apb_sel_q == SEL_PT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_all_tbl_wr <= '0;
+      regs_pool_pt_wr <= '0;
+    end else begin
+      regs_all_tbl_wr.valid <= tbl_wr_en;
+      if (tbl_wr_en) begin
+        regs_all_tbl_wr.data <= apb_wdata_q;
+        unique case (apb_sel_q)
+          SEL_GEO: begin
+            regs_all_tbl_wr.table_sel <= TBL_GEO;
+            regs_all_tbl_wr.index     <= 10'(apb_index_q[9:2]);
+            regs_all_tbl_wr.word      <= 2'd0;
+          end
+          SEL_NBR: begin
+            regs_all_tbl_wr.table_sel <= TBL_NBR;
+            regs_all_tbl_wr.index     <= 10'(apb_index_q[11:4]);
+            regs_all_tbl_wr.word      <= apb_index_q[3:2];
+          end
+          default: begin
+            regs_all_tbl_wr.table_sel <= TBL_M1WIN;
+            regs_all_tbl_wr.index     <= apb_index_q[11:2];
+            regs_all_tbl_wr.word      <= 2'd0;
+          end
+        endcase
+      end
+      regs_pool_pt_wr.valid <= pt_wr_en;
+      if (pt_wr_en) begin
+        regs_pool_pt_wr.bank <= !active_lut_bank_q;
+        regs_pool_pt_wr.addr <= apb_index_q[PT_IDX_W-1:2];
+        regs_pool_pt_wr.data <= apb_wdata_q;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Event counters
+  // ==========================================================================
+  // Increments are staged one cycle so that the late popcount and the 32-bit
+  // saturating add sit in different cycles.
+  logic [3:0] late_count;
+
+  always_comb begin
+    late_count = '0;
+    for (int lane = 0; lane < NUM_REQ_LANES; lane++) begin
+      late_count = late_count + 4'(gath_regs_ev_late[lane]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_incr_s1 <= '0;
+    end else begin
+      cnt_incr_s1[CNT_WORDS]    <= 4'(dec_regs_valid);
+      cnt_incr_s1[CNT_LOST]     <= 4'(align_regs_ev_lost);
+      cnt_incr_s1[CNT_RECOVERY] <= 4'(align_regs_ev_recovery);
+      cnt_incr_s1[CNT_LATE]     <= late_count;
+      for (int flag = 0; flag < NUM_FLAGS; flag++) begin
+        cnt_incr_s1[CNT_FLAG0+flag] <= 4'(dec_regs_valid && dec_regs_word.flags[flag]);
+      end
+    end
+  end
+
+  for (genvar counter = 0; counter < NUM_COUNTERS; counter++) begin : g_counter
+    assign cnt_clear[counter] = wr_en && (apb_sel_q == SEL_COUNTER) &&
+        (apb_index_q[5:2] == 4'(counter));
+
+    vmt_regs_counter #(
+        .COUNT_W(32),
+        .INCR_W (4)
+    ) u_counter (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .clear(cnt_clear[counter]),
+        .incr (cnt_incr_s1[counter]),
+        .count(cnt_value[counter])
+    );
+  end
+
+endmodule
