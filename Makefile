@@ -13,7 +13,7 @@ CHECKERS   := $(sort $(wildcard dv/checkers/*.sv))
 RTL_SRCS   := $(shell cat $(RTL_F))
 SEED       ?= 1
 ROOT       := $(CURDIR)
-PYPATH     := $(ROOT)/dv/model:$(ROOT)/dv/tb
+PYPATH     := $(ROOT)/dv/model:$(ROOT)/dv/tb:$(ROOT)/dv/unit
 
 .PHONY: all ci lint test elab test-unit test-top synth mutants clean
 
@@ -31,7 +31,7 @@ $(BUILD)/lint/done: $(RTL_SRCS) $(MACROS) $(CHECKERS)
 	for f in $(RTL_SRCS) $(MACROS) $(CHECKERS); do verible-verilog-format --verify $$f || exit 1; done
 	verilator --lint-only -Wall --top-module $(TOP) $(RTL_SRCS) $(MACROS)
 	slang --quiet --top $(TOP) $(RTL_SRCS) $(MACROS)
-	verilator --lint-only -Wall -Wno-UNUSEDSIGNAL --top-module $(TOP) \
+	verilator --lint-only -Wall --top-module $(TOP) \
 	  $(RTL_SRCS) $(MACROS) $(CHECKERS)
 	slang --quiet --top $(TOP) $(RTL_SRCS) $(MACROS) $(CHECKERS)
 	@touch $@

@@ -11,7 +11,11 @@ module vmt_reset_sync #(
     output logic rst_sync_n
 );
 
+  // The last stage drives the asynchronous resets of the block, which is the
+  // purpose of this module.
+  /* verilator lint_off SYNCASYNCNET */
   logic [STAGES-1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
