@@ -6,9 +6,12 @@ rtl/vmt_align.sv
 rtl/vmt_ident_eval.sv
 rtl/vmt_ident_compact.sv
 rtl/vmt_ident.sv
+rtl/vmt_dispatch_req_fifo.sv
 rtl/vmt_dispatch.sv
+rtl/vmt_gather_rx.sv
 rtl/vmt_gather.sv
 rtl/vmt_pt_lut.sv
+rtl/vmt_track_m1_search.sv
 rtl/vmt_track_engine.sv
 rtl/vmt_track_pool.sv
 rtl/vmt_decision_queue.sv
