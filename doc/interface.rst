@@ -70,8 +70,9 @@ Lanes 0 to 13 carry M2, 14 to 27 M3, 28 to 41 M4 and 42 to 55 M5. Lane
 14·k + s carries the sector hit bits of sectors 16·s to 16·s + 15 of station
 k, sector 16·s + i in hit bit i. A lane has no flow control. The front end
 sends one word per crossing on every lane. Lane l writes its word of crossing
-n in cycle P\ :sub:`l` + 10·n + e, where the lane phases P\ :sub:`l` differ by
-at most 150 cycles (15 crossings) and the jitter e stays within ±2 cycles. A
+n in cycle P\ :sub:`l` + 10·n + e, where the jitter e stays within ±2 cycles
+and the words of one crossing arrive on all lanes within 150 cycles of each
+other (15 crossings of skew, jitter included). A
 word taken while its lane FIFO holds 16 words, with no pop in the same cycle,
 is lost and marks an overflow.
 
@@ -206,8 +207,13 @@ cycles. Identifiers skipped this way are lost crossings and have no word.
 The first start after reset, after ENABLE is set, and after leaving injection
 uses the same procedure, with the FIFOs emptied.
 
-With a single fault, phases within 150 cycles, and identifiers that follow
-the front end's counter, recovery loses at most 128 crossings.
+With a single fault and identifiers that follow the front end's counter,
+recovery loses at most 128 crossings when the words of one crossing arrive
+within 140 cycles of each other. At the full skew a lane 15 crossings ahead
+holds 16 words, so a duplicated word on it overflows the FIFO, and that fault
+can cost up to 141 crossings. Two faults can defeat the marker rule: a false
+marker with the restart parity met while hunting restarts that lane
+misaligned, and the error is seen about 128 crossings later.
 
 4.4 Release order and declared gaps
 -----------------------------------
@@ -232,14 +238,18 @@ stops reading after the next pop, and the crossings in flight finish on time.
 While ENABLE is clear the lane FIFOs are held empty and incoming words are
 dropped.
 
-With OPMODE = inject in the active bank at a pop boundary, the links are
-ignored and their FIFOs held empty. Crossings are then popped every ten cycles
-from the local counter and crossing i takes its hit maps from input spy row i.
-When injection begins from reading, the next pop is injected and identifiers
-and cadence continue without a gap. When it begins from idle (ENABLE set with
-OPMODE = inject), the counter loads RESTART_ID, the first pop is 10 cycles
-later and its word carries RESYNC. Injected crossings are never in sync error.
-Leaving injection starts the first-start procedure.
+In injection mode the links are ignored and their FIFOs held empty. Crossings
+are popped every ten cycles from the local counter, and crossing i takes its
+hit maps from input spy row i, which the spy reads in the ten cycles before
+the pop. When a pop t from the links finds OPMODE = inject in the active bank,
+pop t still comes from the links and pop t + 10 is the first injected pop, so
+identifiers and cadence continue without a gap. When the block is idle or
+hunting with ENABLE set and OPMODE = inject, the counter loads RESTART_ID, and
+the first injected pop follows 10 cycles later with RESYNC. When an injected
+pop finds OPMODE other than inject, that pop is still injected, and the
+first-start procedure follows. Injected crossings are never in sync error. An
+error at a pop that leads to idle or injection is reported with SYNC but
+starts no recovery.
 
 5 Identification
 ================
@@ -281,7 +291,8 @@ side central when no M2 neighbour is hit.
 ------------------
 
 Candidates are listed in increasing seed order. The count is the number of all
-candidates of the crossing. When the count exceeds CAP (1 to 12) the crossing
+candidates of the crossing. A crossing in sync error is not identified, and
+its list has no candidates, a count of zero and no OVERFLOW. When the count exceeds CAP (1 to 12) the crossing
 is OVERFLOW and no candidate is dispatched. Otherwise all of them are. A
 candidate carries the sectors of M2 (with side), M3 (the seed), M4 and M5.
 
@@ -410,8 +421,9 @@ seed at (X\ :sub:`3`, Y\ :sub:`3`):
 4. M1 takes the hit pad of the fetched M1 sectors in its field with the
    smallest \|2·X − E\|.
 
-Ties at equal distance go to the smaller X, then the lower row, then the lower
-M1 window position, then the lower pad bit. Only pads of the fetched sectors
+Ties at equal distance go to the smaller X, then the lower pad row within its
+sector (pad bit 4 in M1 and M2), then the lower M1 window position, then the
+lower pad bit. Only pads of the fetched sectors
 take part. A seed with M4, M5, M2 and M1 found is a track.
 
 8.4 pT lookup
@@ -444,7 +456,8 @@ D = 4, and its word leaves in cycle t + L. The crossing is open in cycles t to
 d − 1 and closed from d on.
 
 In cycle d the crossing is complete when its count word has arrived and it has
-received n results, each result taken in a cycle before d. A crossing that is
+received exactly n results, each taken in a cycle before d. Count words and
+results for a crossing that is not open are ignored. A crossing that is
 not complete times out: TIMEOUT is set, MISSING as section 7.3 says, and an
 abort for its identifier is broadcast. By cycle d + 2 the dispatcher, the
 gatherer, the engines and the pT table hold nothing of that crossing, except a
@@ -601,7 +614,21 @@ of the standby bank at 0x4000 + 4·a, entry 4a in bits 7:0. It is write-only.
    spy window access while the datapath uses that spy RAM      none
    ==========================================================  ============
 
-Only spy window accesses insert wait states.
+Only spy window accesses insert wait states, at least one each. Read data and
+PSLVERR are decided in the setup cycle, so an access that meets the release of
+reset takes one more wait state.
+
+10.7 Register side effects
+--------------------------
+
+A write to a static table or the pT table in access cycle a takes effect in
+cycle a + 1. A counter adds events one cycle late, and a write clears it, the
+clear winning over events in the same cycle. CAP and LATENCY are range-checked
+on all 32 bits of the write. MODE checks bits 5:4 only. A freeze by
+FREEZE_MASK sets CTRL.FREEZE, so software writes FREEZE = 0 to restart
+recording and keeps the bit in every CTRL write. HALF obeys the same IDLE rule
+as the static tables. CTRL, IRQ_EN, HALF, FREEZE_MASK, ERR and the counters
+reset to zero.
 
 11 Commit and pT swap
 =====================
@@ -636,7 +663,9 @@ holds 128 rows of 64 bits indexed by identifier: the decision word in bits
 -------------------------
 
 A crossing whose bank has OPMODE = spy is recorded: its input row when it is
-popped and its output row when its word leaves. Recording stops when
+popped and its output row when its word leaves. An output row is written only
+for a crossing whose input row was admitted, so the two rows of one identifier
+always belong to the same crossing. Recording stops when
 CTRL.FREEZE is set or a word leaves with a flag in FREEZE_MASK. Input
 recording stops at the next pop boundary, so the last recorded crossing is the
 last one popped before the freeze. Output recording stops after that
@@ -654,12 +683,16 @@ injecting.
 -----------
 
 Software reaches the spy RAMs through a row buffer. Words 0 to 28 of the
-buffer are at 0x8000 + 4·k and the command register at 0x8080. A command
+buffer are at 0x8000 + 4·k and the command register at 0x8080, which reads
+back the last command. Buffer words 29 to 31 are not mapped. A command
 write with bit 12 set copies the buffer into row bits 6:0, and with bit 12
 clear copies the row into the buffer. Bit 8 selects the output spy RAM
 (buffer words 0 and 1) instead of the input spy RAM. The datapath uses the
-input spy RAM while recording or injecting, and the output spy RAM while
-recording.
+input spy RAM while the active bank is spy and not frozen, while it is inject,
+and while a row write or injection read is under way. It uses the output spy
+RAM while the active bank is spy or inject and not frozen, and until every
+recorded word has left. Only command writes can be refused, so software
+freezes the spy or selects normal mode before it reads rows.
 
 13 Reset
 ========
