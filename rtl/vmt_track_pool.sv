@@ -72,6 +72,17 @@ module vmt_track_pool
     end
   end
 
+  // Loads are refused while the pool is in reset and in the cycle after.
+  logic pool_live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_live_q <= 1'b0;
+    end else begin
+      pool_live_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_valid_s1 <= 1'b0;
@@ -84,7 +95,7 @@ module vmt_track_pool
     end
   end
 
-  assign pool_gath_ready = !(&eng_pool_busy);
+  assign pool_gath_ready = pool_live_q && !(&eng_pool_busy);
   assign load_drop = (dec_pool_abort_valid && (dec_pool_abort_id == gath_pool_cand.id))
                    || (abort_valid_s1 && (abort_id_s1 == gath_pool_cand.id));
   assign load_take = gath_pool_valid && pool_gath_ready && !load_drop;

@@ -54,7 +54,9 @@ module vmt_track_pool_chk
       load_take |-> (gath_pool_valid && pool_gath_ready && (pool_eng_load != '0)));
 
   a_ready_when_free :
-  assert property (@(posedge clk) disable iff (!rst_n) pool_gath_ready == !(&eng_pool_busy));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> (pool_gath_ready == !(&eng_pool_busy)));
 
   // ==========================================================================
   // Table slots

@@ -6,7 +6,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, ReadOnly
 
 import vmt_algo as algo
 import vmt_geometry as geometry
@@ -486,6 +486,9 @@ async def test_reset_in_traffic(dut):
         getattr(dut, name).value = 0
     await bench.reset(4, ['gath_pool_valid', 'gath_dec_mismatch', 'gath_all_late',
                           'gath_disp_free'])
+    # the free flags are registered, so they read all free from the first
+    # cycle after reset
+    await ReadOnly()
     bench.free_seen = bench.read('gath_disp_free')
     bench.check('every slot free after reset', (1 << NUM_SLOTS) - 1, bench.free_seen)
 
