@@ -83,3 +83,22 @@ and was fixed in the specification before the RTL was written.
           marker, so one cycle of arrival jitter empties             marker is taken, and the port contract allows
           the slowest lane at a pop.                                 ±2 cycles of jitter.
    =====  ===============================================  ========  ==============================================  ==============================
+
+3 Integration findings
+======================
+
+The top-level runs found the case below after the units were integrated. The
+plan was changed and the change reviewed in the same way.
+
+.. table:: Integration findings
+
+   =====  ===============================================  ========  ==============================================  ==============================
+   Id     Failing case                                     Severity  Fix                                             Covered by
+   =====  ===============================================  ========  ==============================================  ==============================
+   IF-1   With 16 gatherer slots the second crossing of a  high      The gatherer holds 24 slots, so the second      test_target2_no_timeout
+          worst-case pair can start only after eight                 crossing of a pair is dispatched right after
+          candidates of the first have entered engines.              the first. The run of 2,000 target-2
+          Its requests leave near t + 97 and its last                crossings then has no timeout.
+          result arrives near t + 209, after its deadline
+          t + 206, so target 2 fails.
+   =====  ===============================================  ========  ==============================================  ==============================

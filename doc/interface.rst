@@ -325,7 +325,7 @@ Requests on one lane leave in dispatch order.
 The dispatcher queue holds 16 crossing lists. A crossing whose list arrives
 while 16 are queued is rejected with BUSY. Lists are taken strictly in
 crossing order. A crossing of n candidates starts only when the gatherer has n
-free slots (of 16) and every request FIFO (16 deep) has room for n requests.
+free slots (of 24) and every request FIFO (16 deep) has room for n requests.
 Its candidates then enter slots at one per cycle. Its requests leave only
 after its last candidate holds a slot. After the last candidate the count
 word (n dispatched) goes to the decision builder. Crossings with no

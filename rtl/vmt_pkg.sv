@@ -79,7 +79,7 @@ package vmt_pkg;
   // ==========================================================================
   // Gathering and tracking
   // ==========================================================================
-  localparam int unsigned NUM_SLOTS = 16;
+  localparam int unsigned NUM_SLOTS = 24;
   localparam int unsigned NUM_ENGINES = 8;
   localparam int unsigned NUM_SECT_CAND = 8;  // M1 x4, M2, M3, M4, M5
   localparam int unsigned PT_W = 8;

@@ -3,7 +3,7 @@
 # Reply pairing, fan-out and reply errors of the gatherer
 # =============================================================================
 
-NUM_SLOTS = 16
+NUM_SLOTS = 24
 PAIRED_LANES = 5
 
 
