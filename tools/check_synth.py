@@ -9,7 +9,10 @@ import sys
 from pathlib import Path
 
 RESULT_KEYS = ("cells", "registers", "area", "worst slack", "total negative slack")
+RESULT_NOTES = ("cpu ", "peak memory ", "slacks are by ideal clocks")
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)$")
+ESTIMATE = re.compile(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); "
+                      r"the clock of (\d+) ps is (met with (\d+) ps to spare|missed by (\d+) ps)")
 
 
 def fail(message):
@@ -25,12 +28,21 @@ def read_results(path):
         key, _, value = line.rpartition(" ")
         if key in RESULT_KEYS:
             values[key] = float(value)
-        elif key not in ("cpu", "peak memory") and not line.startswith(("cpu", "peak memory")):
+        elif not line.startswith(RESULT_NOTES):
             fail(f"unparsed line in {path.name}: {line}")
     for key in RESULT_KEYS:
         if key not in values:
             fail(f"section '{key}' missing from {path.name}")
     return values
+
+
+def read_estimate(path):
+    for line in path.read_text().splitlines():
+        match = ESTIMATE.search(line)
+        if match:
+            spare = match.group(6)
+            return int(spare) if spare is not None else -int(match.group(7))
+    fail(f"layout estimate (FLOW-040) missing from {path.name}")
 
 
 def unit_of(pin):
@@ -62,11 +74,13 @@ def main():
     period = float(sys.argv[2])
     results = read_results(out_dir / "results.rpt")
     worst = read_endpoints(out_dir / "endpoints.rpt")
+    estimate = read_estimate(out_dir / "synth.log")
     lines = [
         f"cells                 {int(results['cells'])}",
         f"registers             {int(results['registers'])}",
         f"area                  {results['area']:.1f} um2",
-        f"worst slack           {results['worst slack']:.1f} ps at {period:.0f} ps",
+        f"slack, layout estimate {estimate} ps at {period:.0f} ps (after repair)",
+        f"worst slack           {results['worst slack']:.1f} ps at {period:.0f} ps (ideal clock, before repair)",
         f"total negative slack  {results['total negative slack']:.1f} ps",
         "",
         "unit            worst slack (ps)  path",
@@ -76,6 +90,9 @@ def main():
     summary = "\n".join(lines)
     (out_dir / "summary.txt").write_text(summary + "\n")
     print(summary)
+    if estimate < 0:
+        print(f"synthesis misses {period:.0f} ps by {-estimate} ps")
+        return 1
     return 0
 
 
