@@ -196,13 +196,15 @@ at a later common marker.
 
 Let c be the first cycle in which every lane's head is a marker. The restart
 pop is in cycle c + 4, so the marker that completes the set, taken in cycle
-c − 1, is popped START_WAIT = 5 cycles after it was taken. No marker is
-dropped during the wait, and other words keep arriving. In cycle c + 4 the
-supervisor checks the restart: if any of the 52 identifiers RESTART_ID to
-RESTART_ID + 51 (modulo 128) is open (section 9.1) in cycle c + 3, it pops
-every lane's marker and hunts again. Otherwise the pop in cycle c + 4 is the
-crossing RESTART_ID, its word carries RESYNC, and reading goes on every ten
-cycles. Identifiers skipped this way are lost crossings and have no word.
+c − 1, is popped START_WAIT = 5 cycles after it was taken. When the previous
+pop was less than ten cycles before c + 4, the restart pop waits until ten
+cycles after it, so pops are always at least ten cycles apart. No marker is
+dropped during the wait, and other words keep arriving. In the restart pop
+cycle r the supervisor checks the restart: if any of the 52 identifiers
+RESTART_ID to RESTART_ID + 51 (modulo 128) is open (section 9.1) in cycle
+r − 1, it pops every lane's marker and hunts again. Otherwise the pop in cycle
+r is the crossing RESTART_ID, its word carries RESYNC, and reading goes on
+every ten cycles. Identifiers skipped this way are lost crossings and have no word.
 
 The first start after reset, after ENABLE is set, and after leaving injection
 uses the same procedure, with the FIFOs emptied.

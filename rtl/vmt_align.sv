@@ -160,13 +160,32 @@ module vmt_align
   // ==========================================================================
   // Pop schedule
   // ==========================================================================
+
+  // A restart pop waits until ten cycles have passed since the previous pop,
+  // because identification takes one crossing per ten cycles.
+  logic [PHASE_W-1:0] since_pop_q;
+  logic               spaced_q;
+  logic               xing_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_pop_q <= '0;
+      spaced_q    <= 1'b1;
+    end else if (xing_pop) begin
+      since_pop_q <= '0;
+      spaced_q    <= 1'b0;
+    end else if (!spaced_q) begin
+      since_pop_q <= since_pop_q + PHASE_W'(1);
+      spaced_q    <= (since_pop_q == PHASE_LAST - PHASE_W'(1));
+    end
+  end
+
   logic read_pop;
   logic inject_pop;
   logic restart_try;
   logic restart_pop;
   logic restart_fail;
   logic link_pop;
-  logic xing_pop;
   logic next_pop;
   logic inject_entry;
   logic hunt_start;
@@ -174,7 +193,7 @@ module vmt_align
 
   assign read_pop = in_read && (phase_q == PHASE_LAST);
   assign inject_pop = in_inject && (phase_q == PHASE_LAST);
-  assign restart_try = in_wait && enable && !inject_mode && (wait_q == WAIT_LAST);
+  assign restart_try = in_wait && enable && !inject_mode && (wait_q == WAIT_LAST) && spaced_q;
   assign restart_pop = restart_try && !window_open_q;
   assign restart_fail = restart_try && window_open_q;
   assign link_pop = read_pop || restart_pop;
@@ -322,7 +341,7 @@ module vmt_align
           state_d = ST_IDLE;
         end else if (restart_fail) begin
           state_d = ST_HUNT;
-        end else if (!restart_pop) begin
+        end else if (wait_q != WAIT_LAST) begin
           wait_d = wait_q + WAIT_W'(1);
         end
       end
