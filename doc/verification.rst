@@ -1,0 +1,356 @@
+..
+   ===========================================================================
+   verification.rst
+   Top-level test plan of Vagos-MTP
+   ===========================================================================
+
+=============================
+Vagos-MTP top-level test plan
+=============================
+
+1 Design
+========
+
+The top level ``vmt_top`` is verified by a cocotb testbench against a
+transaction-level reference model. Both are written from the interface
+datasheet only. The model predicts every decision word, its release cycle,
+the requests on the eight request lanes and the output spy rows. The
+testbench drives and samples every port at the falling edge of ``clk`` and
+counts cycles itself, so cycle n of the datasheet is the n-th falling edge.
+
+The model is cycle-stepped but transaction-level. It holds the 56 lane
+FIFOs, the alignment state, the two register banks and the two pT banks, the
+ring of open crossings and one receiver per reply lane. It is fed with the
+stimulus as applied (lane words, request handshakes, reply beats and APB
+accesses of each cycle) and uses the identification, request and tracking
+functions of the algorithm model for everything inside a crossing.
+
+1.1 Files
+---------
+
+The testbench files are listed below.
+
+.. table:: Testbench files
+
+   ===============================  ==============================================
+   File                             Contents
+   ===============================  ==============================================
+   dv/model/vmt_model.py            reference model of the block
+   dv/model/vmt_algo.py             identification, requests and tracking
+   dv/model/vmt_geometry.py         synthetic geometry and neighbour tables
+   dv/model/test_vmt_model.py       self-consistency tests of the model
+   dv/tb/vmt_env.py                 APB master, cycle loop, scoreboard
+   dv/tb/vmt_links.py               section-link drivers and front-end responder
+   dv/tb/vmt_traffic.py             crossing contents and pad maps
+   dv/tb/vmt_scenarios.py           directed crossing contents
+   dv/tb/vmt_regmap.py              register offsets parsed from sw/vmt_regs.h
+   dv/tb/test_top_*.py              top-level tests
+   dv/vmt_sim.f                     file list of the simulated design
+   ===============================  ==============================================
+
+2 Testbench components
+======================
+
+The components and their controls are given in the following table.
+
+.. table:: Components
+
+   ==================  ============================================================
+   Component           Behaviour and controls
+   ==================  ============================================================
+   Section links       56 lanes, phase P\ :sub:`l` up to 150 cycles, jitter ±2
+                       cycles per word, front-end counter with restart. Faults per
+                       lane and crossing: flipped flag0 or flag1, dropped,
+                       duplicated and extra words, a silent span, a counter offset.
+   Front end           128-crossing pad-map ring indexed by identifier, round trip
+                       plus a random spread per reply, so replies of different
+                       stations are reordered. Random backpressure on
+                       ``req_ready`` and programmed holds per lane. Per reply:
+                       missing, delayed, duplicated, wrong sector, wrong
+                       identifier, wrongly split halves, or last beat at a given
+                       cycle.
+   Decision sink       samples ``dec_valid`` and ``dec_data`` every cycle with its
+                       cycle number
+   APB master          APB4 transfers with setup and access phases, offsets from
+                       the register header, PSLVERR and read data compared with
+                       the model where it predicts them
+   Environment         programs geometry, neighbour, M1 window and pT tables, the
+                       shadow bank and the control register, and enables the links
+                       away from any marker
+   ==================  ============================================================
+
+3 Checks on every run
+=====================
+
+The checks below run in every test and fail the test on the first mismatch.
+
+.. table:: Checks
+
+   ====================================  =======================================
+   Check                                 Rule
+   ====================================  =======================================
+   decision word                         equal to the model, all 32 bits
+   release cycle                         exactly t + L, no word in other cycles
+   order                                 identifiers advance by one from word
+                                         to word unless the word has RESYNC
+   requests                              per lane in the model's order and
+                                         sector, stable until taken, never first
+                                         presented two cycles after the deadline
+   unpresented requests                  every request of a crossing is
+                                         presented before its deadline unless the
+                                         lane holds an earlier request
+   reset                                 no ``dec_valid``, ``req_valid``,
+                                         ``irq`` or ``pready`` while ``rst_n`` is
+                                         low
+   APB                                   PSLVERR and read data where the model
+                                         predicts them
+   output spy                            decision word, count word and results
+                                         received of every recorded row, where a
+                                         test freezes the spy
+   event counters                        CNT_WORDS, CNT_RECOVERY, CNT_LATE and
+                                         CNT_FLAG0..7, where a test stops the
+                                         links and reads them
+   ====================================  =======================================
+
+3.1 Engine timing
+-----------------
+
+The datasheet does not fix when an engine finishes, so the model never guesses
+it. A crossing whose dispatched sectors were not all answered before its
+deadline times out with MISSING. A crossing whose last reply lands less than
+two cycles before its deadline times out without MISSING, because its result
+cannot be taken in time. Otherwise the model expects completion.
+
+A test that makes TIMEOUT or BUSY possible states it in one of three ways. A
+loose test accepts, for any crossing with candidates, either the model's word
+or a rejected word with zero pT values, decision 0, TIMEOUT (with or without
+MISSING) or BUSY, and the same RESYNC, MISMATCH and LATE flags. A margin of m
+cycles accepts TIMEOUT without MISSING only where the last reply lands within
+m cycles of the deadline. A rule on the crossing's contents makes only the
+matching crossings loose. Release cycle, order and the request order hold in
+every case. Target-2 traffic is never loose.
+
+4 Tests
+=======
+
+Every test runs on a fixed seed. Random initial state is applied by the run
+command. The number of crossings of the long runs is read from the
+environment variable ``VMT_XINGS``.
+
+4.1 Random traffic, reset and enable
+------------------------------------
+
+The following tests run random traffic and the reset and enable procedures.
+
+.. table:: Random, reset and enable tests
+
+   ====================================  =========================================
+   Test                                  Stimulus and checks
+   ====================================  =========================================
+   test_random_l80, test_random_l200     0 to 4 muons and 2 % background per
+                                         crossing, round trip 16 (L = 80) or 24
+                                         plus 0 to 12, 20 % backpressure, reply
+                                         gaps, loose
+   test_first_access_after_reset         static-table write and ID read set up in
+                                         the first cycle after ``rst_n`` rises
+   test_reset_mid_traffic                reset with requests and replies in
+                                         flight, first access and lane words in
+                                         the first cycle after, reset values,
+                                         IDLE, traffic again
+   test_register_access                  every refused access of the PSLVERR
+                                         table that needs no traffic, write
+                                         strobes, shadow read-back, commit while
+                                         stopped
+   test_enable_disable_under_traffic     ENABLE cleared five cycles after a pop,
+                                         one more pop, words of crossings in flight
+                                         on time, IDLE, re-enable with a new
+                                         latency, event counters
+   ====================================  =========================================
+
+4.2 Corner cases
+----------------
+
+The corner cases of the requirements are covered by these tests.
+
+.. table:: Corner-case tests
+
+   ====================================  =========================================
+   Test                                  Stimulus and checks
+   ====================================  =========================================
+   test_boundary_seed_two_neighbours     M4 central empty with two and with one
+                                         mask neighbour hit, M2 with 0 to 2
+                                         neighbours, fourfold then threefold
+   test_cap_and_cap_plus_one             CAP 4, 12 and 1 with cap and cap + 1
+                                         candidates, spy mode, output rows read
+   test_reply_around_deadline            M3 reply ending at d − 1, d and d + 1
+   test_identifier_wrap_and_recovery     RESTART_ID 127, wraps in reading and
+                                         after a recovery restart
+   test_m1_and_m2_ties                   M1 pads at equal distance and different
+                                         x, M2 pads at columns 2c and 2c + 1,
+                                         pT table making the tie visible
+   test_mode_write_during_burst          commits of cap, field widths,
+                                         coincidence, latency up and down,
+                                         threshold and a pT bank swap under
+                                         traffic, shadow writes while pending
+   test_reply_faults                     6 % of replies missing, duplicated, with
+                                         a wrong sector or identifier, wrongly
+                                         split or 300 cycles late, event counters
+   ====================================  =========================================
+
+4.3 Design-review findings
+--------------------------
+
+Each design-review finding that simulation can show has its own test, listed
+below. DR-12 concerns the RAM mapping and is covered by synthesis.
+
+.. table:: Design-review tests
+
+   =====  ========================================  ================================
+   Case   Test                                      Stimulus and checks
+   =====  ========================================  ================================
+   DR-1   test_dr1_top_two_after_lookup             multi-track candidates, random
+                                                    pT table, at least one crossing
+                                                    where the two smallest offsets
+                                                    do not hold the two highest pT
+   DR-2   test_dr2_threefold_m2_neighbours          threefold, M2 central empty,
+                                                    0, 1 and 2 neighbours hit
+   DR-3   test_dr3_write_during_pending_commit      commit pending behind L = 511,
+                                                    shadow write, latency write and
+                                                    second commit refused
+   DR-4   test_dr4_spy_freeze                       spy mode, freeze, all output
+                                                    rows and the last input rows
+   DR-5   test_dr5_dr9_latency_decrease             decreases of 5, 10 and 15
+                                                    cycles, then 511 to 64
+   DR-6   test_dr6_faults_around_marker,            drop, duplicate and flags at
+          test_dr6_faults_around_marker_max_skew    R − 1, R and R + 1, crossings
+                                                    within 140 cycles (loss at most
+                                                    128) and 150 cycles (at most
+                                                    141)
+   DR-7   test_dr7_leave_injection                  injection left a few crossings
+                                                    before the front end's marker,
+                                                    restart blocked once
+   DR-8   test_reply_around_deadline,               late replies and a request
+          test_dr8_request_held_past_deadline       held past its deadline
+   DR-9   test_dr5_dr9_latency_decrease             flag error inside the 44-word
+                                                    gap, no word, one recovery
+   DR-10  test_dr10_offset_range                    largest field registers, M1 hit
+                                                    at both edges of the field
+   DR-11  test_dr11_three_worst_case_crossings      three adjacent worst-case
+                                                    crossings, later single
+                                                    candidates complete
+   =====  ========================================  ================================
+
+Further alignment and capacity cases are covered by the following tests.
+
+.. table:: Alignment and capacity tests
+
+   ======================================  =============================================
+   Test                                    Check
+   ======================================  =============================================
+   test_false_marker_four_before           flag1 set four crossings before the marker on
+                                           one lane, restart at the real marker, no
+                                           later SYNC
+   test_recovery_in_latency_gap            dropped word inside a 511 to 64 gap
+   test_restart_seven_cycles_after_error   every head a marker two cycles after an
+                                           error pop, restart pop seven cycles after
+                                           it, SYNC word without TIMEOUT
+   test_worst_pair_then_singles            two 12-candidate worst-case crossings, then
+                                           single candidates, no BUSY
+   test_target2_traffic                    section 15 traffic, no TIMEOUT or BUSY
+   test_dr8_request_held_past_deadline     held request stable, its reply LATE
+   test_jitter_never_sync                  jitter ±2 over 1,500 crossings, no SYNC
+   test_silent_lane_and_counter_restart    a lane silent for 30 crossings, a front end
+                                           restarting its counter, a lane counter two
+                                           ahead
+   ======================================  =============================================
+
+4.4 Targets
+-----------
+
+The targets are measured by the tests below over ``VMT_XINGS`` crossings,
+20,000 by default. Each prints its figures in the log.
+
+.. table:: Target tests
+
+   ========  ==========================================  ==================================
+   Target    Test                                        Measured
+   ========  ==========================================  ==================================
+   1         test_target1_latency_80,                    words, release spread, timing
+             test_target1_latency_200                    errors, rejected words
+   2         test_target2_no_timeout                     worst-case crossings, TIMEOUT and
+                                                         BUSY words (both must be zero)
+   3         test_target3_flag_mismatch_and_recovery     one lane fault every 280 to 420
+                                                         crossings, SYNC in the fault's own
+                                                         word, crossings lost per recovery
+   ========  ==========================================  ==================================
+
+5 Cover points
+==============
+
+A coverage run needs the cover points below in addition to line and branch
+coverage.
+
+.. table:: Cover points
+
+   ===========================  ==================================================
+   Cover point                  Bins
+   ===========================  ==================================================
+   candidates per crossing      0, 1, 2 to 11, 12, cap + 1 (OVERFLOW)
+   CAP                          1, 4, 12
+   coincidence                  fourfold, threefold × M2 central, one neighbour,
+                                first of two neighbours, central fallback
+   station match                M4 and M5 central, single neighbour, two neighbours
+   M2 side                      central, left, right
+   M1 sectors per candidate     0 to 4, shared with an earlier candidate
+   duplicate requests           per station
+   reply event                  complete, MISMATCH sector, MISMATCH identifier,
+                                MISMATCH halves, duplicate, LATE
+   reply cycle                  d − 1, d, d + 1
+   request held at deadline     yes
+   decision flags               each of the eight flags, and SYNC × RESYNC
+   sync error cause             flag0, flag1, empty lane, overflow
+   recovery                     restart taken, restart blocked by open identifiers
+   latency decrease             discard 0, 1, 44, error inside the gap
+   commit                       in reading, while stopped, pending with refusal
+   pT swap                      under traffic
+   operating mode               normal, spy, inject from idle, inject from reading,
+                                leaving injection
+   identifier wrap              127 to 0 in reading and at restart
+   tracking ties                M1 equal distance, M2 equal distance
+   reset                        mid-traffic, access in the first cycle after
+   ===========================  ==================================================
+
+6 Model rules for open points
+=============================
+
+Where the interface datasheet leaves a cycle or an outcome open, the model
+uses the rules below. Tests avoid the cases the rules cannot settle, and the
+rules apply until the datasheet says otherwise.
+
+.. table:: Model rules
+
+   ==========================================  ==============================================
+   Point                                       Rule used
+   ==========================================  ==============================================
+   ENABLE written in access cycle a            in force from cycle a + 1, so an injected
+                                               start from idle pops at a + 11
+   commit of OPMODE inject while hunting       first injected pop 10 cycles after the first
+                                               cycle in which the new bank is active
+   leaving injection at pop t                  hunting takes lane words from t + 1
+   empty lane while hunting                    drops a non-marker word taken in a cycle in
+                                               which it was empty at the start
+   FIFO of 16 words with a marker at its head  marker popped in the next hunting cycle
+   ENABLE cleared in access cycle a            the first pop after cycle a is the last
+   input spy row of a discarded crossing       not written, tests avoid it
+   bank tag bits 905 and 906 of an input row   not compared
+   ==========================================  ==============================================
+
+7 Running
+=========
+
+The tests run on the file list ``dv/vmt_sim.f`` with ``vmt_top`` as the top
+and ``dv/tb`` and ``dv/model`` on the Python path. The model's own tests run
+with pytest in ``dv/model``. A failed cocotb test leaves the simulator's exit
+status at zero, so the results file must be read. A failing concurrent
+assertion of a bound checker does not fail the cocotb test, so the run must
+also fail on any assertion failure in the simulation log.

@@ -1,0 +1,376 @@
+# =============================================================================
+# test_vmt_model.py
+# Self-consistency tests of the reference model
+# =============================================================================
+
+import os
+import random
+import sys
+
+import pytest
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+sys.path.insert(0, os.path.join(HERE, '..', 'tb'))
+
+import vmt_algo  # noqa: E402
+import vmt_geometry  # noqa: E402
+from vmt_links import FrontEnd, LaneDriver, Responder  # noqa: E402
+from vmt_model import (VmtModel, unpack_decision, RESYNC, SYNC, TIMEOUT, MISSING, LATE,  # noqa: E402
+                       MISMATCH, OVERFLOW, REG)
+from vmt_traffic import Traffic  # noqa: E402
+
+
+# =============================================================================
+# Harness
+# =============================================================================
+
+class Bench:
+    """Drives the model with an ideal datapath that issues every expected request."""
+
+    def __init__(self, seed=1, restart_id=0, plan=None, skew=140, jitter=2, round_trip=24,
+                 request_delay=20, geometry=None, phases=None):
+        self.geom = geometry or vmt_geometry.fixed()
+        self.traffic = Traffic(self.geom, seed, plan)
+        self.front_end = FrontEnd(0, restart_id)
+        self.lanes = LaneDriver(self.traffic, self.front_end, seed, base=0, skew=skew,
+                                jitter=jitter, phases=phases)
+        self.responder = Responder(self.traffic, self.lanes, seed, round_trip=round_trip,
+                                   spread=4)
+        self.model = VmtModel(self.geom)
+        self.cycle = 0
+        self.words = []
+        self.request_delay = request_delay
+        self.issue = [[] for _ in range(8)]
+        self.seen = 0
+        self.marker_cycles = []
+        self.apb_queue = []
+        self.suppress_requests = set()
+
+    def write(self, name, value):
+        self.apb_queue.append((REG[name] if isinstance(name, str) else name, value))
+
+    def run(self, cycles):
+        for _ in range(cycles):
+            self.step()
+
+    def run_until(self, predicate, limit=100000):
+        for _ in range(limit):
+            if predicate():
+                return
+            self.step()
+        raise AssertionError('condition never met')
+
+    def step(self):
+        self.cycle += 1
+        cycle = self.cycle
+        model = self.model
+        for lane, word in self.lanes.words(cycle).items():
+            model.lane_word(lane, word)
+            if (word >> 17) & 1:
+                self.marker_cycles.append((cycle, lane))
+        self.responder.update_ring(cycle)
+        valid, data = self.responder.drive(cycle)
+        for lane in range(8):
+            if (valid >> lane) & 1:
+                model.reply_beat(lane, (data >> (32 * lane)) & 0xFFFFFFFF)
+        taken = []
+        for lane in range(8):
+            queue = self.issue[lane]
+            if queue and queue[0][0] <= cycle:
+                _, word = queue.pop(0)
+                model.request_taken(lane, word)
+                taken.append((lane, word))
+        if self.apb_queue:
+            addr, value = self.apb_queue.pop(0)
+            model.cycle = cycle
+            err, _ = model.apb_access(True, addr, value)
+            assert not err, 'unexpected PSLVERR at 0x%x' % addr
+        for crossing in model.step(cycle):
+            self.words.append((cycle, crossing))
+        for lane, word in taken:
+            self.responder.taken(lane, word, cycle)
+        while self.seen < len(model.crossings):
+            crossing = model.crossings[self.seen]
+            self.seen += 1
+            if crossing.ident in self.suppress_requests:
+                continue
+            for lane in range(8):
+                entries = [e for e in model.req_expected[lane] if e[0] is crossing]
+                start = crossing.t + self.request_delay
+                if self.issue[lane]:
+                    start = max(start, self.issue[lane][-1][0] + 1)
+                for k, entry in enumerate(entries):
+                    self.issue[lane].append((start + k, (crossing.ident << 9) | entry[1]))
+        assert not model.errors, model.errors
+
+
+def enable(bench, **bank):
+    for name, value in bank.items():
+        bench.write(name.upper(), value)
+    bench.write('CTRL', 2)
+    bench.run(10)
+    bench.write('CTRL', 1)
+    bench.run(4)
+
+
+def fields(word):
+    return unpack_decision(word)
+
+
+# =============================================================================
+# Alignment
+# =============================================================================
+
+def test_first_start_at_c_plus_five():
+    bench = Bench(seed=3, restart_id=5)
+    enable(bench, restart_id=5)
+    bench.run_until(lambda: bench.model.pops)
+    first_pop = bench.model.pops[0][0]
+    markers = [c for c, lane in bench.marker_cycles if c > 20]
+    by_lane = {}
+    for c, lane in bench.marker_cycles:
+        if c > 20 and lane not in by_lane:
+            by_lane[lane] = c
+    assert len(by_lane) == 56 and markers
+    assert first_pop == max(by_lane.values()) + 5
+    bench.run(3000)
+    times = [c for c, _ in bench.words]
+    ids = [fields(x.word)['id'] for _, x in bench.words]
+    assert ids[0] == 5 and (fields(bench.words[0][1].word)['flags'] >> RESYNC) & 1
+    assert all(b - a == 10 for a, b in zip(times, times[1:]))
+    assert all((b - a) % 128 == 1 for a, b in zip(ids, ids[1:]))
+    assert all(c == x.t + 200 for c, x in bench.words)
+    assert not any(fields(x.word)['flags'] & ((1 << SYNC) | (1 << TIMEOUT)) for _, x in bench.words)
+
+
+@pytest.mark.parametrize('fault,offset', [('flip0', 0), ('flip1', 0), ('drop', -1), ('drop', 0),
+                                          ('drop', 1), ('dup', 0), ('extra', 3)])
+def test_fault_reported_and_recovery_bound(fault, offset):
+    bench = Bench(seed=11, restart_id=0, plan=lambda n: {'empty': True})
+    enable(bench)
+    bench.run(3000)
+    marker_serial = 384
+    serial = marker_serial + offset if fault != 'extra' else 350
+    lane = 23
+    bench.lanes.faults[(lane, serial)] = fault
+    bench.run(10 * (serial + 400) - bench.cycle)
+    ids = [(c, fields(x.word)) for c, x in bench.words]
+    error_words = [f for _, f in ids if (f['flags'] >> SYNC) & 1]
+    assert len(error_words) == 1
+    assert error_words[0]['id'] == serial % 128 or fault in ('drop', 'dup', 'extra')
+    index = next(i for i, (_, f) in enumerate(ids) if (f['flags'] >> SYNC) & 1)
+    after = ids[index + 1]
+    assert (after[1]['flags'] >> RESYNC) & 1 and after[1]['id'] == 0
+    lost = (after[1]['id'] - error_words[0]['id'] - 1) % 128
+    assert lost <= 128
+    assert not any((f['flags'] >> SYNC) & 1 for _, f in ids[index + 1:])
+
+
+def test_flag_error_in_own_word():
+    bench = Bench(seed=12, plan=lambda n: {'empty': True})
+    enable(bench)
+    bench.run(4000)
+    bench.lanes.faults[(40, 430)] = 'flip0'
+    bench.run(5000)
+    sync_words = [fields(x.word) for _, x in bench.words if (x.word >> 24) & 1]
+    assert [f['id'] for f in sync_words] == [430 % 128]
+
+
+def test_false_marker_in_reading_four_before_real():
+    bench = Bench(seed=13, restart_id=0, plan=lambda n: {'empty': True})
+    enable(bench)
+    bench.run(3000)
+    bench.lanes.faults[(7, 512 - 4)] = 'flip1'
+    bench.run(10 * 1000 - bench.cycle)
+    words = [fields(x.word) for _, x in bench.words]
+    errors = [k for k, f in enumerate(words) if (f['flags'] >> SYNC) & 1]
+    assert len(errors) == 1 and words[errors[0]]['id'] == 124
+    restart = errors[0] + 1
+    assert words[restart]['id'] == 0 and (words[restart]['flags'] >> RESYNC) & 1
+
+
+def test_false_marker_while_hunting_restarts_late_lane_early():
+    """The spec as written: a late lane showing a false marker restarts with it."""
+    phases = [random.Random(13 + lane).randint(0, 100) for lane in range(56)]
+    phases[7] = 140
+    bench = Bench(seed=13, restart_id=0, plan=lambda n: {'empty': True}, phases=phases)
+    enable(bench)
+    bench.run(3000)
+    bench.lanes.faults[(30, 400)] = 'flip0'
+    bench.lanes.faults[(7, 512 - 4)] = 'flip1'
+    bench.run(10 * 1000 - bench.cycle)
+    words = [fields(x.word) for _, x in bench.words]
+    errors = [k for k, f in enumerate(words) if (f['flags'] >> SYNC) & 1]
+    restart = next(k for k in range(errors[0] + 1, len(words)) if (words[k]['flags'] >> RESYNC) & 1)
+    assert words[restart]['id'] == 0
+    assert words[errors[1]]['id'] == 4 and errors[1] == restart + 4
+
+
+def test_jitter_never_causes_sync():
+    bench = Bench(seed=14, skew=146, jitter=2)
+    enable(bench)
+    bench.run(20000)
+    assert bench.words
+    assert not any((x.word >> 24) & 1 for _, x in bench.words)
+
+
+# =============================================================================
+# Release order and commit
+# =============================================================================
+
+@pytest.mark.parametrize('before,after,discarded', [(200, 195, 0), (200, 190, 1), (200, 185, 1),
+                                                     (200, 180, 2), (511, 64, 44)])
+def test_latency_decrease_discards(before, after, discarded):
+    bench = Bench(seed=21, plan=lambda n: {'empty': True})
+    enable(bench, latency=before)
+    bench.run(3000)
+    bench.write('LATENCY', after)
+    bench.write('CTRL', 3)
+    bench.run(3000)
+    assert bench.model.counters['discarded'] == discarded
+    ids = [fields(x.word) for _, x in bench.words]
+    times = [c for c, _ in bench.words]
+    assert all(b > a for a, b in zip(times, times[1:]))
+    gaps = [k for k in range(1, len(ids)) if (ids[k]['id'] - ids[k - 1]['id']) % 128 != 1]
+    if discarded:
+        assert len(gaps) == 1 and (ids[gaps[0]]['flags'] >> RESYNC) & 1
+        assert (ids[gaps[0]]['id'] - ids[gaps[0] - 1]['id'] - 1) % 128 == discarded
+    else:
+        assert not gaps
+
+
+def test_commit_applies_to_first_pop_after_two_cycles():
+    bench = Bench(seed=22, plan=lambda n: {'empty': True})
+    enable(bench)
+    bench.run(3000)
+    pop = bench.model.next_pop
+    bench.run(pop - 2 - bench.cycle - 1)
+    bench.write('PT_THRESHOLD', 9)
+    bench.run(0)
+    bench.apb_queue.append((REG['CTRL'], 3))
+    bench.step()
+    access = bench.cycle
+    bench.run(30)
+    tagged = [x for x in bench.model.crossings if x.t > access - 5]
+    assert tagged[0].t >= access + 2
+    first_new = next(x for x in tagged if x.cfg.threshold == 9)
+    assert first_new.t >= access + 2
+    assert all(x.cfg.threshold != 9 for x in tagged if x.t < first_new.t)
+
+
+# =============================================================================
+# Replies
+# =============================================================================
+
+def single_muon_plan(serials):
+    def plan(n):
+        if n in serials:
+            return {'muons': (1, 1), 'noise': 0.0}
+        return {'empty': True}
+    return plan
+
+
+@pytest.mark.parametrize('where', [-1, 0, 1])
+def test_reply_around_deadline(where):
+    target = set(range(300, 1000, 7))
+    bench = Bench(seed=31, plan=single_muon_plan(target))
+    enable(bench)
+    bench.run(2500)
+    chosen = {}
+
+    def fault(lane, ident, sector, cycle):
+        crossing = bench.model.crossing_of(ident)
+        if lane == 5 and crossing is not None and crossing.n and not chosen:
+            chosen['x'] = crossing
+            return ('at', crossing.deadline + where)
+        return None
+    bench.responder.fault = fault
+    bench.run(3000)
+    crossing = chosen['x']
+    f = fields(crossing.word)
+    assert (f['flags'] >> TIMEOUT) & 1 and f['pt1'] == 0
+    assert bool((f['flags'] >> MISSING) & 1) == (where >= 0)
+    later = [x for _, x in bench.words if x.t > crossing.t]
+    late_words = [x for x in later if (x.word >> (24 + LATE)) & 1]
+    if where >= 0:
+        assert late_words and late_words[0] is later[0]
+    else:
+        assert not late_words
+
+
+def test_duplicate_and_wrong_sector_replies_mismatch():
+    target = set(range(300, 1000, 5))
+    bench = Bench(seed=32, plan=single_muon_plan(target))
+    enable(bench)
+    bench.run(2500)
+    marked = {}
+
+    def fault(lane, ident, sector, cycle):
+        crossing = bench.model.crossing_of(ident)
+        if lane == 6 and 'dup' not in marked:
+            marked['dup'] = crossing
+            return 'dup'
+        if lane == 7 and 'sector' not in marked and crossing is not marked.get('dup'):
+            marked['sector'] = crossing
+            return ('sector', sector ^ 0x40)
+        return None
+    bench.responder.fault = fault
+    bench.run(3000)
+    dup = marked['dup']
+    assert (dup.word >> (24 + MISMATCH)) & 1 and not (dup.word >> (24 + TIMEOUT)) & 1
+    wrong = marked['sector']
+    assert (wrong.word >> (24 + MISMATCH)) & 1 and (wrong.word >> (24 + MISSING)) & 1
+
+
+def test_request_order_checker_fails_on_wrong_request():
+    model = VmtModel(vmt_geometry.fixed())
+    model.request_taken(5, (3 << 9) | 17)
+    model.step(1)
+    assert model.errors
+
+
+# =============================================================================
+# Identification and capacity
+# =============================================================================
+
+def test_cap_and_cap_plus_one():
+    geom = vmt_geometry.fixed()
+
+    def plan(n):
+        return {'worst': 4 if n % 2 else 5}
+    bench = Bench(seed=41, plan=plan, geometry=geom)
+    enable(bench, cap=4)
+    bench.run(4000)
+    counts = {}
+    for _, x in bench.words:
+        counts.setdefault(x.count, set()).add(bool((x.word >> (24 + OVERFLOW)) & 1))
+    assert counts.get(5) == {True} and counts.get(4) == {False}
+
+
+def test_worst_case_pairs_complete_in_model():
+    def plan(n):
+        phase = n % 20
+        return {'worst': 12} if phase in (0, 1) else {'empty': True}
+    bench = Bench(seed=42, plan=plan)
+    enable(bench, latency=200)
+    bench.run(8000)
+    full = [x for _, x in bench.words if x.n == 12]
+    assert full and all(not (x.word >> 24) & ((1 << TIMEOUT) | (1 << MISSING)) for x in full)
+
+
+def test_identify_matches_algo_on_lanes():
+    def plan(n):
+        return {'muons': (0, 4), 'noise': 0.02}
+    bench = Bench(seed=43, plan=plan)
+    enable(bench)
+    bench.run(6000)
+    checked = 0
+    for _, crossing in bench.words:
+        serial = next(s for s in range(2000) if bench.front_end.fe_id(s) == crossing.ident
+                      and abs(10 * s - crossing.t) < 400)
+        assert crossing.hits == bench.traffic.event(serial).hits896()
+        cands, count, _ = vmt_algo.identify(crossing.hits, bench.geom, 0, 12)
+        assert count == crossing.count
+        checked += 1
+    assert checked > 100

@@ -1,0 +1,490 @@
+# =============================================================================
+# test_top_review.py
+# Design-review findings and second-review cases
+# =============================================================================
+
+import random
+
+import cocotb
+
+import vmt_algo
+import vmt_geometry
+from vmt_env import bring_up
+from vmt_model import SYNC, TIMEOUT, MISSING, LATE, RESYNC, OP_INJECT
+from vmt_scenarios import (m2_neighbours_hit, seeds_with_m2_neighbours, directed_plan,
+                           central_seeds, flagged, released)
+
+FOI_X_MAX = 31 | (31 << 8) | (31 << 16) | (31 << 24)
+FOI_Y_MAX = 7 | (7 << 8) | (7 << 16) | (7 << 24)
+
+
+def light(n):
+    return {'muons': (0, 2), 'noise': 0.01}
+
+
+def worst_pairs(n):
+    """Target-2 traffic: worst-case singles and pairs with the required empty gaps."""
+    rng = random.Random(n // 20)
+    pair = rng.random() < 0.5
+    phase = n % 20
+    if phase == 0 or (pair and phase == 1):
+        return {'worst': 12}
+    return {'empty': True}
+
+
+def count_words(env, predicate):
+    return sum(1 for x in released(env) if predicate(x))
+
+
+# =============================================================================
+# DR-1 top two pT values after lookup
+# =============================================================================
+
+def order_differs(geom, crossing):
+    """True when the two smallest offsets do not hold the two highest pT values."""
+    for index, cand in enumerate(crossing.cands):
+        steps = [s for s in vmt_algo.track_detail(geom, cand, crossing.pads[index],
+                                                  crossing.cfg.foi_x, crossing.cfg.foi_y,
+                                                  crossing.lut_table)
+                 if s['track']]
+        if len(steps) < 3:
+            continue
+        by_offset = sorted(steps, key=lambda s: abs(s['x1'] - s['x2']))
+        by_pt = sorted((s['pt'] for s in steps), reverse=True)
+        if sorted((s['pt'] for s in by_offset[:2]), reverse=True) != by_pt[:2]:
+            return True
+    return False
+
+
+def multi_track(seed):
+    """Several M3 pads and sparse M1 and M2 maps give tracks of different offsets."""
+    def fill(event, rng):
+        event.add('M3', seed, rng.getrandbits(16) | 1)
+        event.add('M4', seed, 0xFFFF)
+        event.add('M5', seed, 0xFFFF)
+        event.add('M2', seed, rng.getrandbits(32) & rng.getrandbits(32))
+        for sector in range(max(0, seed - 20), min(224, seed + 20)):
+            event.add('M1', sector, rng.getrandbits(32) & rng.getrandbits(32))
+    return fill
+
+
+@cocotb.test()
+async def test_dr1_top_two_after_lookup(dut):
+    fills = [multi_track(seed) for seed in range(3, 224, 11)]
+    env = await bring_up(dut, 501, traffic_plan=directed_plan(fills, every=2), round_trip=16,
+                         spread=4, bank={'foi_x': FOI_X_MAX, 'foi_y': FOI_Y_MAX})
+    await env.cycles(10 * 2 * 60)
+    seen = 0
+    for crossing in released(env):
+        crossing.lut_table = env.model.pt_tables[crossing.lut_bank]
+        if crossing.cands and not crossing.word >> 24 & 0x1F and order_differs(env.geom, crossing):
+            seen += 1
+    env.log.info('crossings where lookup order matters: %d' % seen)
+    assert seen > 0
+    env.assert_clean()
+
+
+# =============================================================================
+# DR-2 threefold mode takes the first hit M2 neighbour
+# =============================================================================
+
+@cocotb.test()
+async def test_dr2_threefold_m2_neighbours(dut):
+    geom = vmt_geometry.generate(random.Random(502))
+    seeds = seeds_with_m2_neighbours(geom, 3)[:2] + seeds_with_m2_neighbours(geom, 2)[:2]
+    fills = [m2_neighbours_hit(geom, seed, hits) for seed in seeds for hits in (0, 1, 2)]
+    env = await bring_up(dut, 502, geometry=geom, traffic_plan=directed_plan(fills, every=3),
+                         round_trip=20, spread=4,
+                         bank={'mode': 1, 'foi_x': FOI_X_MAX, 'foi_y': FOI_Y_MAX})
+    await env.cycles(10 * 3 * 40)
+    cases = set()
+    for x in released(env):
+        for cand in x.cands:
+            cases.add((cand.side != 0, x.ntracks > 0))
+    env.log.info('(neighbour taken, tracks) seen %s' % sorted(cases))
+    assert (True, True) in cases and (False, False) in cases
+    env.assert_clean()
+
+
+# =============================================================================
+# DR-3 shadow writes while a commit is pending
+# =============================================================================
+
+@cocotb.test()
+async def test_dr3_write_during_pending_commit(dut):
+    env = await bring_up(dut, 503, traffic_plan=light, round_trip=20, spread=4)
+    await env.cycles(10 * 30)
+    await env.commit(latency=511)
+    await env.wait_commit_applied()
+    await env.commit(cap=4)
+    assert env.model.commit_at is not None, 'second commit applied at once'
+    status = await env.read(env.regs.STATUS, check=False)
+    assert status & env.regs.STATUS_COMMIT_PENDING
+    await env.write_expect(env.regs.PT_THRESHOLD, 50, True)
+    await env.write_expect(env.regs.LATENCY, 200, True)
+    await env.write_expect(env.regs.CTRL, env.ctrl_value(commit=True), True)
+    await env.wait_commit_applied()
+    assert await env.read(env.regs.LATENCY, check=False) == 511
+    await env.cycles(10 * 80)
+    banks = {(x.cfg.latency, x.cfg.cap, x.cfg.threshold) for x in released(env)}
+    assert (511, 4, 0) in banks and all(b[2] == 0 for b in banks)
+    env.assert_clean()
+
+
+# =============================================================================
+# DR-4 spy rows belong to one crossing
+# =============================================================================
+
+@cocotb.test()
+async def test_dr4_spy_freeze(dut):
+    env = await bring_up(dut, 504, traffic_plan=light, round_trip=20, spread=4,
+                         bank={'mode': 0x10, 'latency': 200})
+    await env.cycles(10 * 200 + random.Random(504).randrange(10))
+    checked, dispatched = await env.check_output_spy()
+    frozen_after = max(x.t for x in env.model.spy_in_rows.values())
+    rows = sorted(env.model.spy_in_rows, key=lambda r: -env.model.spy_in_rows[r].t)[:6]
+    inputs = await env.check_input_spy(rows)
+    env.log.info('output rows %d, dispatched %d, input rows %d, last recorded pop %d'
+                 % (checked, dispatched, inputs, frozen_after))
+    assert checked == 128 and inputs == len(rows) and dispatched > 0
+    env.assert_clean()
+
+
+# =============================================================================
+# DR-5 and DR-9 latency decreases
+# =============================================================================
+
+@cocotb.test()
+async def test_dr5_dr9_latency_decrease(dut):
+    # at L = 64 a candidate whose last reply lands within 48 cycles of the deadline
+    # (40 engine cycles plus load and result) may time out
+    env = await bring_up(dut, 505, traffic_plan=light, round_trip=16, spread=4, margin=48)
+    expected = 0
+    for before, after in ((200, 195), (195, 185), (185, 170), (170, 511)):
+        await env.cycles(10 * 60)
+        await env.commit(latency=after)
+        await env.wait_commit_applied()
+        expected += max(0, (before - after) // 10)
+        await env.cycles(10 * 60)
+        assert env.model.counters['discarded'] == expected, (before, after)
+
+    # 511 to 64 with a flag error inside the 44-crossing gap
+    await env.cycles(10 * 60)
+    pop = env.model.next_pop
+    serial = env.lanes.serial_at(pop) + 20
+    env.lanes.faults[(45, serial)] = 'flip0'
+    await env.commit(latency=64)
+    await env.wait_commit_applied()
+    await env.cycles(10 * 400)
+    env.log.info('discarded %d recoveries %d' % (env.model.counters['discarded'],
+                                                 env.model.counters['recovery']))
+    assert env.model.counters['recovery'] == 1
+    assert count_words(env, lambda x: flagged(x, SYNC)) == 0
+    env.assert_clean()
+
+
+# =============================================================================
+# DR-6 faults around the restart marker
+# =============================================================================
+
+async def faults_around_marker(dut, seed, skew, bound):
+    phases = [random.Random(seed + lane).randint(0, skew) for lane in range(56)]
+    phases[3] = 0
+    phases[50] = skew
+    env = await bring_up(dut, seed, traffic_plan=light, round_trip=20, spread=4, phases=phases,
+                         skew=skew)
+    losses = []
+    for index, (fault, offset, lane) in enumerate((('drop', -1, 50), ('drop', 0, 3),
+                                                   ('drop', 1, 50), ('dup', -1, 3),
+                                                   ('flip1', 0, 50), ('flip0', 1, 3))):
+        marker = (env.lanes.next_serial // 128 + 1) * 128
+        env.lanes.faults[(lane, marker + offset)] = fault
+        words_before = len(env.words)
+        await env.until(10 * (marker + 300))
+        new = env.words[words_before:]
+        errors = [(c, x) for c, _, x in new if flagged(x, SYNC)]
+        restarts = [(c, x) for c, _, x in new if flagged(x, RESYNC)]
+        assert errors and restarts, 'fault %s at marker%+d gave no recovery' % (fault, offset)
+        lost = max(0, (restarts[0][0] - errors[0][0] + 5) // 10 - 1)
+        losses.append(lost)
+        env.log.info('%s at marker%+d on lane %d: %d crossings lost' % (fault, offset, lane, lost))
+    env.assert_clean()
+    assert max(losses) <= bound, 'recovery lost %d crossings' % max(losses)
+
+
+@cocotb.test()
+async def test_dr6_faults_around_marker(dut):
+    # phases within 136 cycles and jitter of 2 keep every crossing within 140
+    await faults_around_marker(dut, 506, 136, 128)
+
+
+@cocotb.test()
+async def test_dr6_faults_around_marker_max_skew(dut):
+    # the full skew of 150 cycles, where a duplicate on the leading lane may cost 141
+    await faults_around_marker(dut, 516, 146, 141)
+
+
+@cocotb.test()
+async def test_restart_seven_cycles_after_error(dut):
+    # no jitter, lane 50 last; lane 3 loses word R - 1 and lane 50's marker comes
+    # three cycles early, so every head is a marker two cycles after the error pop
+    # and the restart pop waits for the ten-cycle spacing
+    phases = [40] * 56
+    phases[3] = 0
+    phases[50] = 100
+    env = await bring_up(dut, 528, traffic_plan=light, round_trip=20, spread=4, phases=phases,
+                         jitter=0)
+    marker = (env.lanes.next_serial // 128 + 1) * 128
+    env.lanes.faults[(3, marker - 1)] = 'drop'
+    env.lanes.faults[(50, marker)] = ('early', 3)
+    await env.until(10 * (marker + 60))
+    words = [(c, x) for c, _, x in env.words]
+    errors = [(c, x) for c, x in words if flagged(x, SYNC)]
+    restarts = [(c, x) for c, x in words if flagged(x, RESYNC) and errors and c > errors[0][0]]
+    assert errors and restarts
+    env.log.info('error pop %d, restart pop %d' % (errors[0][1].t, restarts[0][1].t))
+    assert restarts[0][1].t - errors[0][1].t == 10
+    env.assert_clean()
+
+
+# =============================================================================
+# DR-7 restart after injection waits for closed identifiers
+# =============================================================================
+
+async def write_input_rows(env, rows):
+    rng = random.Random(507)
+    for row in rows:
+        hits = 0
+        for _ in range(rng.randint(0, 2)):
+            seed = rng.randrange(224)
+            for station in range(4):
+                hits |= 1 << (224 * station + seed)
+        for k in range(env.regs.SPY_IN_WORDS):
+            await env.write(env.regs.SPY_BUF(k), (hits >> (32 * k)) & 0xFFFFFFFF)
+        await env.write(env.regs.SPY_CMD, env.regs.SPY_CMD_WRITE | row)
+
+
+@cocotb.test()
+async def test_dr7_leave_injection(dut):
+    env = await bring_up(dut, 507, traffic_plan=light, round_trip=20, spread=4)
+    await env.enable(False)
+    await env.drain()
+    await write_input_rows(env, range(128))
+    for injected in (4, 60, 9):
+        # enter injection so that the front end's next marker comes a few crossings
+        # after the exit, while the injected identifiers are still open
+        marker = (env.lanes.serial_at(env.cycle) // 128 + 1) * 128
+        await env.until(10 * (marker - injected - 6))
+        await env.commit(mode=OP_INJECT << 4)
+        await env.wait_commit_applied()
+        if not env.model.enable:
+            await env.enable(True)
+        await env.cycles(10 * injected)
+        await env.commit(mode=0)
+        await env.wait_commit_applied()
+        for _ in range(4000):
+            if env.model.state == 'read':
+                break
+            await env.cycles(1)
+        await env.wait_resync(limit=4000)
+    await env.cycles(10 * 100)
+    blocked = env.model.counters.get('restart_blocked', 0)
+    env.log.info('restarts blocked by open identifiers: %d' % blocked)
+    assert count_words(env, lambda x: x.injected) > 10 and blocked >= 1
+    env.assert_clean()
+
+
+# =============================================================================
+# DR-8 late replies and held requests
+# =============================================================================
+
+@cocotb.test()
+async def test_dr8_request_held_past_deadline(dut):
+    env = await bring_up(dut, 508, traffic_plan=directed_plan([central_seeds(1, 30)], every=8),
+                         round_trip=20, spread=4, bank={'latency': 100})
+    await env.cycles(10 * 16)
+    held = []
+
+    def hook(cycle):
+        if held or env.model.state != 'read':
+            return
+        for crossing in env.model.crossings[-2:]:
+            if crossing.n and crossing.t + 5 > cycle - 1:
+                env.responder.hold[6] = (cycle, crossing.deadline + 12)
+                held.append(crossing)
+                return
+    env.cycle_hooks.append(hook)
+    await env.cycles(10 * 40)
+    assert held
+    crossing = held[0]
+    assert flagged(crossing, TIMEOUT) and flagged(crossing, MISSING)
+    later = [x for x in released(env) if x.t > crossing.t]
+    assert any(flagged(x, LATE) for x in later[:8])
+    env.assert_clean()
+
+
+# =============================================================================
+# DR-10 largest field registers and offset range
+# =============================================================================
+
+def far_m1_pad(geom, seed, left):
+    """Only the M1 pad at one edge of the largest M1 field is hit."""
+    geo = geom.geo[seed]
+    r3 = geo[0]
+    x3, y3, row = vmt_algo.pad_centre(geo, 4, False)
+    x2 = vmt_algo.pad_centre(geo, 8 + 16 * row, True)[0]
+    target = 9 * x2 - 7 * x3
+    best = None
+    for sector in geom.m1win[seed]:
+        if sector == 0xFF:
+            continue
+        for bit in range(32):
+            x, y, _ = vmt_algo.pad_centre(geom.geo[sector], bit, True)
+            if abs(2 * x - target) <= 2 * 31 * (1 << r3) and abs(y - y3) <= 7 * (1 << r3):
+                key = x if left else -x
+                if best is None or key < best[0]:
+                    best = (key, sector, bit)
+
+    def fill(event, rng):
+        event.add('M3', seed, 1 << 4)
+        event.add('M4', seed, 1 << 4)
+        event.add('M5', seed, 1 << 4)
+        event.add('M2', seed, 1 << (8 + 16 * row))
+        if best:
+            event.add('M1', best[1], 1 << best[2])
+    return fill
+
+
+@cocotb.test()
+async def test_dr10_offset_range(dut):
+    geom = vmt_geometry.generate(random.Random(510))
+    fills = [far_m1_pad(geom, s, left) for s in range(0, 224, 7) for left in (True, False)]
+    env = await bring_up(dut, 510, geometry=geom, traffic_plan=directed_plan(fills, every=2),
+                         round_trip=20, spread=4, bank={'foi_x': FOI_X_MAX, 'foi_y': FOI_Y_MAX})
+    await env.cycles(10 * 2 * len(fills) + 3000)
+    tracks = count_words(env, lambda x: x.ntracks > 0)
+    env.log.info('crossings with a far M1 track: %d' % tracks)
+    assert tracks > 10
+    env.assert_clean()
+
+
+# =============================================================================
+# DR-11 three adjacent worst-case crossings
+# =============================================================================
+
+@cocotb.test()
+async def test_dr11_three_worst_case_crossings(dut):
+    def plan(n):
+        if n % 40 in (0, 1, 2):
+            return {'worst': 12}
+        if n % 40 in (20, 25):
+            return {'muons': (1, 1)}
+        return {'empty': True}
+    # the worst-case crossings may time out, the single candidates after them must not
+    env = await bring_up(dut, 511, traffic_plan=plan, round_trip=24, spread=0,
+                         bank={'latency': 200}, loose_rule=lambda crossing: crossing.count >= 12)
+    await env.cycles(10 * 40 * 6)
+    worst = [(word, x) for _, word, x in env.words if x.n == 12]
+    rejected = [x.ident for word, x in worst if word >> 24 & 0x0F]
+    env.log.info('worst-case crossings %d, rejected %s' % (len(worst), rejected))
+    singles = [word for _, word, x in env.words if x.n == 1]
+    assert worst and singles and not any(word >> (24 + TIMEOUT) & 1 for word in singles)
+    env.assert_clean()
+
+
+# =============================================================================
+# Alignment and capacity cases
+# =============================================================================
+
+@cocotb.test()
+async def test_false_marker_four_before(dut):
+    env = await bring_up(dut, 521, traffic_plan=light, round_trip=20, spread=4)
+    marker = (env.lanes.next_serial // 128 + 1) * 128
+    env.lanes.faults[(17, marker - 4)] = 'flip1'
+    await env.until(10 * (marker + 250))
+    words = released(env)
+    errors = [k for k, x in enumerate(words) if flagged(x, SYNC)]
+    assert len(errors) == 1 and words[errors[0] + 1].ident == 0
+    assert flagged(words[errors[0] + 1], RESYNC)
+    assert len(words) - errors[0] > 150
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_recovery_in_latency_gap(dut):
+    env = await bring_up(dut, 522, traffic_plan=light, round_trip=16, spread=4,
+                         bank={'latency': 511}, margin=48)
+    await env.cycles(10 * 80)
+    pop = env.model.next_pop
+    env.lanes.faults[(9, env.lanes.serial_at(pop) + 25)] = 'drop'
+    await env.commit(latency=64)
+    await env.wait_commit_applied()
+    await env.cycles(10 * 300)
+    assert env.model.counters['discarded'] >= 30 and env.model.counters['recovery'] == 1
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_worst_pair_then_singles(dut):
+    def plan(n):
+        if n % 30 in (0, 1):
+            return {'worst': 12}
+        if n % 30 < 14:
+            return {'muons': (1, 1)}
+        return {'empty': True}
+    env = await bring_up(dut, 523, traffic_plan=plan, round_trip=24, spread=0,
+                         bank={'latency': 200})
+    await env.cycles(10 * 30 * 4)
+    assert env.stats['busy'] == 0 and env.stats['timeout'] == 0
+    assert count_words(env, lambda x: x.n == 12) >= 6
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_target2_traffic(dut):
+    env = await bring_up(dut, 524, traffic_plan=worst_pairs, round_trip=24, spread=0,
+                         bank={'latency': 200})
+    await env.cycles(10 * 400)
+    assert env.stats['busy'] == 0 and env.stats['timeout'] == 0
+    assert count_words(env, lambda x: x.n == 12) >= 20
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_jitter_never_sync(dut):
+    env = await bring_up(dut, 526, traffic_plan=light, round_trip=20, spread=4, skew=140,
+                         jitter=2)
+    await env.cycles(10 * 1500)
+    assert env.stats['sync'] == 0 and env.stats['words'] > 1400
+    env.assert_clean()
+
+
+# =============================================================================
+# Link faults
+# =============================================================================
+
+@cocotb.test()
+async def test_silent_lane_and_counter_restart(dut):
+    env = await bring_up(dut, 527, traffic_plan=light, round_trip=20, spread=4)
+
+    # one lane silent for 30 crossings
+    first = env.lanes.next_serial + 5
+    env.lanes.silent[12] = (first, first + 29)
+    await env.until(10 * (first + 400))
+    assert env.stats['sync'] >= 1 and env.stats['resync'] >= 2
+
+    # the whole front end restarts its counter at the restart identifier
+    serial = env.lanes.next_serial + 30
+    env.front_end.restart(serial, env.front_end.restart_id)
+    sync_before = env.stats['sync']
+    await env.until(10 * (serial + 300))
+    assert env.stats['sync'] > sync_before
+
+    # one lane's counter runs two ahead
+    serial = env.lanes.next_serial + 30
+    env.lanes.lane_shift[40] = [(serial, 2)]
+    await env.until(10 * (serial + 100))
+    words = released(env)
+    errors = [x for x in words if flagged(x, SYNC)]
+    env.log.info('SYNC words at identifiers %s' % [x.ident for x in errors])
+    env.assert_clean()
