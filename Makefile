@@ -95,3 +95,11 @@ PERIOD_PS   := 2500
 synth:
 	@mkdir -p $(BUILD)/synth
 	$(call synth_run,$(TOP),$(RTL_F),syn/vmt_top.sdc,$(BUILD)/synth,$(SLOW_LIBS),$(PERIOD_PS))
+
+# ============================================================================
+# Mutants
+# ============================================================================
+MUTANT_JOBS ?= 4
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS)

@@ -22,6 +22,7 @@ operators='==|!=|&&|\|\||[^<]<[^<=]|[^>]>[^>=]| \+ | - |1'"'"'b[01]|!\w'
 for file in $units; do
   grep -nE "$operators" "$file" \
     | grep -Ev '^[0-9]+:\s*(//|/\*|\*|logic|input|output|localparam|parameter|typedef|import|assert|assume|cover|`)' \
+    | grep -Ev 'rst_n|for \(|for \(genvar|: g_|\$error' \
     | sed "s|^|$file:|" || true
 done > "$work/all"
 
@@ -31,14 +32,19 @@ grep -vE 'if \(|case|valid|ready|state|_en\b|enable|&&|\|\|' "$work/all" > "$wor
 
 # skip lines already in the table
 if [[ -f $table ]]; then
-  cut -f3,4 "$table" | tail -n +2 | tr '\t' ':' > "$work/used"
+  grep -v '^#' "$table" | cut -f3,4 | tail -n +2 | tr '\t' ':' > "$work/used"
 else
-  printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n' > "$table"
+  {
+    echo "# Deliberate test bugs: one-line faults applied to a copy of the RTL, never to the"
+    echo "# product, to show that the named test catches each one. Drawn by draw.sh."
+    printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n'
+  } > "$table"
   : > "$work/used"
 fi
 for class in control data; do
-  awk -F: 'NR==FNR {used[$1":"$2]=1; next} !(($1":"$2) in used)' \
-    "$work/used" "$work/$class" > "$work/$class.free"
+  awk -F: -v used_file="$work/used" \
+    'BEGIN {while ((getline line < used_file) > 0) used[line] = 1}
+     !(($1":"$2) in used)' "$work/$class" > "$work/$class.free"
 done
 
 half=$((count / 2))
@@ -47,6 +53,6 @@ shuf -n "$half" --random-source=<(yes "$seed") "$work/control.free" \
 shuf -n "$((count - half))" --random-source=<(yes "$seed") "$work/data.free" \
   | sed 's/^/data:/' >> "$work/pick"
 
-next=$(($(tail -n +2 "$table" | wc -l) + 1))
+next=$(($(grep -vc '^#' "$table") ))
 python3 dv/mutants/operator.py "$work/pick" "$next" >> "$table"
-echo "table: $(($(wc -l < "$table") - 1)) rows"
+echo "table: $(($(grep -vc '^#' "$table") - 1)) rows"

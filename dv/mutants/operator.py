@@ -24,9 +24,14 @@ OPERATORS = [
 ]
 
 TESTS = {
+    "align": "top/test_top_review",
     "ident": "unit/ident",
-    "track": "unit/track",
+    "dispatch": "top/test_top_random",
     "gather": "unit/gather",
+    "track": "unit/track",
+    "decision": "top/test_top_random",
+    "regs": "top/test_top_reset",
+    "spy": "top/test_top_review",
 }
 
 
@@ -49,7 +54,7 @@ def main():
         else:
             continue
         unit = unit_of(path)
-        test = TESTS.get(unit, "top/test_top_random")
+        test = TESTS[unit]
         print(f"M{next_id:02d}\t{unit}\t{path}\t{number}\t{klass}\t{text.strip()}\t{new.strip()}\t{test}")
         next_id += 1
 

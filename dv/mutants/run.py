@@ -18,7 +18,7 @@ TIMEOUT_S = 1200
 
 def load(units):
     rows = []
-    lines = TABLE.read_text().splitlines()
+    lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
     header = lines[0].split("\t")
     for line in lines[1:]:
         row = dict(zip(header, line.split("\t")))
@@ -33,9 +33,11 @@ def run_one(row, build):
     shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    # the line is found by its text, nearest to where it was drawn
+    matches = [k for k, line in enumerate(lines) if line.strip() == row["old"]]
+    if not matches:
         return row, "line gone"
+    index = min(matches, key=lambda k: abs(k + 1 - int(row["line"])))
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
 
