@@ -14,41 +14,41 @@ Design review results
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was shown by a concrete case.
 The table gives the case, its severity, the fix and the test or run that
-covers it. Test names refer to the cocotb modules in ``dv/`` and are run by
-``make test`` unless stated otherwise.
+covers it. Tests marked (unit) are in ``dv/unit``, the others in ``dv/tb``,
+and all run in ``make test``.
 
 .. table:: Review findings
 
    =====  ===============================================  ========  ==============================================  ==============================
    Id     Failing case                                     Severity  Fix                                             Covered by
    =====  ===============================================  ========  ==============================================  ==============================
-   DR-1   The two smallest offsets were chosen before the  high      Every track is looked up, the engine keeps the  unit/track, test_top_modes
+   DR-1   The two smallest offsets were chosen before the  high      Every track is looked up, the engine keeps the  test_directed (unit), test_dr1
           lookup, so a high pT on a larger offset was                two highest pT values. Four table copies, one
           lost and the decision bit was wrong.                       per engine pair on alternate cycles.
-   DR-2   Threefold mode requested the empty central M2    high      The first hit M2 neighbour in configured order  unit/ident, test_top_corners
+   DR-2   Threefold mode requested the empty central M2    high      The first hit M2 neighbour in configured order  test_corners (unit), test_dr2
           sector, so threefold never formed a track.                 is taken, else the central sector.
-   DR-3   A pending commit absorbed later shadow writes.   medium    COMMIT_PENDING, with shadow writes and a        test_top_modes
+   DR-3   A pending commit absorbed later shadow writes.   medium    COMMIT_PENDING, with shadow writes and a        test_dr3, test_mode_write_*
                                                                      second commit refused with PSLVERR.
-   DR-4   Spy rows of one identifier came from different   medium    Input recording stops at a pop boundary and     test_top_spy
+   DR-4   Spy rows of one identifier came from different   medium    Input recording stops at a pop boundary and     test_dr4_spy_freeze
           crossings, and a freeze could half-write a row.            output recording when that crossing's word
                                                                      has left.
-   DR-5   A latency decrease of 5 cycles discarded a       low       Crossings are discarded only when their         test_top_latency
+   DR-5   A latency decrease of 5 cycles discarded a       low       Crossings are discarded only when their         test_dr5_dr9_latency_decrease
           crossing.                                                  release would not be later than the last one.
-   DR-6   An error read popped the marker that recovery    high      An error pop keeps a head with flag1 set at     test_top_sync
+   DR-6   An error read popped the marker that recovery    high      An error pop keeps a head with flag1 set at     test_dr6_faults_around_marker*
           needed, losing about 256 crossings.                        RESTART_ID − 1 and RESTART_ID, and a full lane
                                                                      holding a marker drops it and hunts again.
-   DR-7   A restart reused identifiers still open in the   high      A restart needs the 52 identifiers from         test_top_sync
+   DR-7   A restart reused identifiers still open in the   high      A restart needs the 52 identifiers from         test_dr7_leave_injection
           ring after leaving injection.                              RESTART_ID to be closed.
-   DR-8   An aborted crossing stayed open, so its held     medium    A crossing closes at its deadline. Replies for  test_top_replies
+   DR-8   An aborted crossing stayed open, so its held     medium    A crossing closes at its deadline. Replies for  test_dr8, test_reply_around_*
           request could leave and late replies were                  closed crossings are LATE.
           flagged MISMATCH or lost.
-   DR-9   A latency decrease skips crossings, and a flag   medium    None to the mechanism. The gap is declared     test_top_latency
-          error inside the gap has no word.                          with RESYNC and bounded, and its flags are
-                                                                     still checked.
-   DR-10  The pT index did not fit 4,096 entries.          medium    Folded 12-bit index with an offset in M1 pads   unit/track
+   DR-9   A latency decrease skips crossings, and a flag   medium    None to the mechanism. The gap is marked by     test_dr5_dr9_latency_decrease
+          error inside the gap has no word.                          RESYNC and bounded, and its flags are still
+                                                                     checked.
+   DR-10  The pT index did not fit 4,096 entries.          medium    Folded 12-bit index with an offset in M1 pads   test_dr10_offset_range
                                                                      of the seed region, shown to cover the
                                                                      largest field registers.
-   DR-11  Three adjacent worst-case crossings time out.    medium    None to the mechanism. The capacity is stated   test_top_capacity
+   DR-11  Three adjacent worst-case crossings time out.    medium    None to the mechanism. The capacity is stated   test_dr11_three_worst_case_*
                                                                      and target-2 traffic respects it.
    DR-12  Multi-port arrays exceed the RAM rule.           low       Multi-port arrays are flop register files.      make synth
    =====  ===============================================  ========  ==============================================  ==============================
@@ -64,22 +64,22 @@ and was fixed in the specification before the RTL was written.
    =====  ===============================================  ========  ==============================================  ==============================
    Id     Failing case                                     Severity  Fix                                             Covered by
    =====  ===============================================  ========  ==============================================  ==============================
-   SR-1   A flag1 error on one lane four crossings before  high      An error pop keeps a flag1 head only at         test_top_sync
+   SR-1   A flag1 error on one lane four crossings before  high      An error pop keeps a flag1 head only at         test_false_marker_four_before
           the restart identifier is kept as a marker, and            RESTART_ID − 1 and RESTART_ID, and a marker
           reading restarts with that lane misaligned                 must also carry flag0 equal to bit 0 of
           without SYNC.                                              RESTART_ID.
-   SR-2   A recovery inside a latency-decrease gap lets a  high      A count of discards is replaced by one rule     test_top_latency
+   SR-2   A recovery inside a latency-decrease gap lets a  high      A count of discards is replaced by one rule     test_recovery_in_latency_gap
           new crossing queue behind older releases, so               for every pop: it is discarded unless its
           its word is late or lost.                                  release is later than the last one queued.
-   SR-3   After two worst-case crossings the four-list     medium    The queue holds 16 lists, and BUSY counts as    test_top_capacity
+   SR-3   After two worst-case crossings the four-list     medium    The queue holds 16 lists, and BUSY counts as    test_worst_pair_then_singles
           queue overflows and ordinary crossings are                 a failure in the target-2 run.
           rejected with BUSY.
-   SR-4   The permitted target-2 traffic exceeds the       medium    Target-2 traffic needs six empty crossings     test_top_capacity
+   SR-4   The permitted target-2 traffic exceeds the       medium    Target-2 traffic has six empty crossings        test_target2_traffic
           pool's capacity, so a later worst-case crossing            after a single worst-case crossing and twelve
           times out.                                                 after a pair.
-   SR-5   Discarding a presented request at the abort      medium    A presented request stays unchanged until it    test_top_replies, request
-          breaks the valid/ready contract.                           is taken, and its reply is LATE.                stability assertion
-   SR-6   Reading starts on the cycle after the last       medium    The first pop is five cycles after the last     test_top_sync
+   SR-5   Discarding a presented request at the abort      medium    A presented request stays unchanged until it    test_dr8, request assertion
+          breaks the valid/ready contract.                           is taken, and its reply is LATE.
+   SR-6   Reading starts on the cycle after the last       medium    The first pop is five cycles after the last     test_jitter_never_sync
           marker, so one cycle of arrival jitter empties             marker is taken, and the port contract allows
           the slowest lane at a pop.                                 ±2 cycles of jitter.
    =====  ===============================================  ========  ==============================================  ==============================
@@ -102,3 +102,4 @@ plan was changed and the change reviewed in the same way.
           result arrives near t + 209, after its deadline
           t + 206, so target 2 fails.
    =====  ===============================================  ========  ==============================================  ==============================
+

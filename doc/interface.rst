@@ -390,12 +390,12 @@ Positions are kept in half units, so every pad centre is an integer.
 
 .. table:: Pad centre of pad bit b
 
-   =========  ==========  =====  =================================
-   Stations   Column c    Row w  Centre (X, Y) in half units
-   =========  ==========  =====  =================================
-   M3 to M5   b mod 8     b / 8  (2·ox + (2c+1)·2^(r+1), 2·oy + (2w+1)·2^r)
-   M1, M2     b mod 16    b / 16 (2·ox + (2c+1)·2^r,     2·oy + (2w+1)·2^r)
-   =========  ==========  =====  =================================
+   =========  ==========  ======  ================================================
+   Stations   Column c    Row w   Centre (X, Y) in half units
+   =========  ==========  ======  ================================================
+   M3 to M5   b mod 8     b / 8   (2·ox + (2c+1)·2^(r+1), 2·oy + (2w+1)·2^r)
+   M1, M2     b mod 16    b / 16  (2·ox + (2c+1)·2^r, 2·oy + (2w+1)·2^r)
+   =========  ==========  ======  ================================================
 
 8.2 Fields of interest
 ----------------------
@@ -531,18 +531,18 @@ the standby bank, which becomes active (section 11).
 
 .. table:: Shadow registers
 
-   ======  ============  =====================================  ==============
-   Offset  Name          Fields                                 Reset
-   ======  ============  =====================================  ==============
-   0x040   MODE          0 COINC (0 fourfold, 1 threefold),     0
+   ======  ============  ========================================  ==============
+   Offset  Name          Fields                                    Reset
+   ======  ============  ========================================  ==============
+   0x040   MODE          0 COINC (0 fourfold, 1 threefold),        0
                          5:4 OPMODE (0 normal, 1 spy, 2 inject)
-   0x044   CAP           3:0, 1 to 12                           12
-   0x048   LATENCY       8:0, 64 to 511                         200
-   0x04C   PT_THRESHOLD  7:0                                    0
-   0x050   RESTART_ID    6:0                                    0
-   0x054   FOI_X         4:0 M1, 12:8 M2, 20:16 M4, 28:24 M5    16, 5, 3, 5
-   0x058   FOI_Y         2:0 M1, 10:8 M2, 18:16 M4, 26:24 M5    1, 1, 1, 1
-   ======  ============  =====================================  ==============
+   0x044   CAP           3:0, 1 to 12                              12
+   0x048   LATENCY       8:0, 64 to 511                            200
+   0x04C   PT_THRESHOLD  7:0                                       0
+   0x050   RESTART_ID    6:0                                       0
+   0x054   FOI_X         4:0 M1, 12:8 M2, 20:16 M4, 28:24 M5       16, 5, 3, 5
+   0x058   FOI_Y         2:0 M1, 10:8 M2, 18:16 M4, 26:24 M5       1, 1, 1, 1
+   ======  ============  ========================================  ==============
 
 Both banks reset to the shadow reset values, and bank 0 is active.
 
@@ -732,3 +732,72 @@ crossing of 12 worst-case candidates uses the pool for six crossings. Target-2
 traffic has worst-case crossings alone or in pairs, at least six empty
 crossings after a single and twelve after a pair. Heavier traffic times out by
 design.
+
+16 Worked example
+=================
+
+This example follows one candidate through every step. It uses HALF = 1,
+fourfold coincidence, CAP = 12, FOI_X = (16, 5, 3, 5) and FOI_Y = (1, 1, 1, 4)
+for M1, M2, M4 and M5. The geometry and neighbour entries are listed first.
+
+.. table:: Example geometry
+
+   ======  ======  ==========  ===================
+   Sector  Region  Origin      Geometry word
+   ======  ======  ==========  ===================
+   70      1       (64, 120)   0x0011_E040
+   71      1       (64, 124)   0x0011_F040
+   86      1       (96, 120)   0x0011_E060
+   ======  ======  ==========  ===================
+
+The neighbour entry of seed 70 has sections (15, 4, 5, 3), so window part 0 is
+empty. Its mask 0x0078_00E0_00A0_0000 selects sectors 69, 71, 85, 86, 87, 51,
+52, 53 and 54. Its M2 neighbours are 86 (right), 53 (left), 52 (left) and one
+unused entry. The four words are 0x354F, 0x00A0_0000, 0x0078_00E0 and
+0x38B4_B5E6. The M1 window entry at index 512 + 70 (right side) lists
+sectors 70, 86 and 102 (word 0xFF66_5646).
+
+16.1 Identification
+-------------------
+
+The crossing hits M2 sector 86 (lane 5, bit 6), M3 sector 70 (lane 18, bit 6),
+M4 sector 70 (lane 32, bit 6) and M5 sector 71 (lane 46, bit 7). M4 matches
+its central sector 70. M5 has no central hit, and exactly one masked window
+position (71) is hit, so it matches 71. M2 has no central hit, and exactly one
+valid neighbour (86, right) is hit, so it matches 86 on the right side. The
+candidate is seed 70, M2 86, M4 70, M5 71, side right. The count is one.
+
+16.2 Requests
+-------------
+
+The candidate requests M1 sectors 70, 86 and 102 on lanes 0, 1 and 2
+(request sectors 0x146, 0x156 and 0x166), M2 sector 86 on lane 4 (0x156), and
+sectors 70, 70 and 71 on lanes 5, 6 and 7 (0x146, 0x146 and 0x147).
+
+16.3 Tracking
+-------------
+
+The replies carry M3 pads 0x0080, M4 0x0080, M5 0x0040, M2 0x0001_0003 and M1
+window maps 0x0000_8000, 0x0000_0060 and 0. The steps are listed in the
+following table, in half units.
+
+.. table:: Example track
+
+   ==========  ==============================================================
+   Step        Result
+   ==========  ==============================================================
+   seed        M3 pad 7: X3 = 128 + 15·4 = 188, Y3 = 242
+   M4          pad 7 at X 188, distance 0 within 3·4 = 12
+   M5          pad 6 at (180, 250), distance 8 within 20 in x and 8 in y
+   M2          pad 0 at X 194 (distance 6) beats pad 1 at 198 (distance 10),
+               pad 16 is outside the y field
+   M1 line     E = 9·194 − 7·188 = 430, M1 field \|2X − 430\| ≤ 64
+   M1          window 1 pad 5 at X 214 (distance 2) beats window 1 pad 6 at
+               218 (distance 6) and window 0 pad 15 at 190 (distance 50)
+   index       off = floor((214 − 194) / 4) = 5, X1[11:10] = 0, r1 = 1,
+               index = 1,029
+   result      with table entry 1,029 = 77 the result is pT 77 and 0, one track
+   ==========  ==============================================================
+
+With FOI_Y of M5 set to 3 the M5 pad falls outside the field and the seed
+gives no track.

@@ -85,3 +85,35 @@ follow the convention of the interface datasheet (section 1.1).
                               cycle after its word leaves
    dec_spy_row_valid          in cycle t + L with the output spy row
    =========================  ================================================
+
+4 Unit latencies
+================
+
+The latencies below were measured in simulation of each unit. They are not
+visible at the ports, where only t + L is fixed, but they set the margins of
+the budgets.
+
+.. table:: Unit latencies
+
+   ======================================  =====================================
+   Step                                    Cycles
+   ======================================  =====================================
+   pop t to identification list            t + 17
+   list to crossing start                  2
+   list to candidate k in its slot         7 + k
+   list to first request and count word    7 + n
+   dispatcher busy per crossing            n + 6
+   last reply beat e to engine load        e + 3, with a free engine
+   engine load to result, 16 seeds         38 or 39
+   result to word                          none, the word leaves at t + L
+   ======================================  =====================================
+
+5 Notes on the internal interfaces
+==================================
+
+The gatherer chooses the oldest complete slot again in every cycle, so
+``gath_pool_cand`` can change while ``pool_gath_ready`` is low. The pool takes
+whatever is presented in the cycle it is ready. Results leave the pool oldest
+load first, so no result waits longer than the slowest engine. The pool and
+the gatherer refuse loads and writes while they are in reset and in the cycle
+after it.
