@@ -15,7 +15,7 @@ SEED       ?= 1
 ROOT       := $(CURDIR)
 PYPATH     := $(ROOT)/dv/model:$(ROOT)/dv/tb:$(ROOT)/dv/unit
 
-.PHONY: all ci lint test elab test-unit test-top synth mutants clean
+.PHONY: all ci lint test elab formal test-unit test-top synth mutants clean
 
 all: ci
 
@@ -103,3 +103,10 @@ MUTANT_JOBS ?= 4
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS)
+
+# ============================================================================
+# Formal proof of the decision ring at four slots
+# ============================================================================
+formal:
+	@mkdir -p $(BUILD)/formal
+	sby -f --prefix $(BUILD)/formal/vmt_decision formal/vmt_decision.sby
