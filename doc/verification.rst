@@ -45,7 +45,7 @@ The testbench files are listed below.
    dv/tb/vmt_scenarios.py           directed crossing contents
    dv/tb/vmt_regmap.py              register offsets parsed from sw/vmt_regs.h
    dv/tb/test_top_*.py              top-level tests
-   dv/vmt_sim.f                     file list of the simulated design
+   build/sim/top.f                  file list of the simulated design, made by make
    ===============================  ==============================================
 
 2 Testbench components
@@ -348,9 +348,11 @@ rules apply until the datasheet says otherwise.
 7 Running
 =========
 
-The tests run on the file list ``dv/vmt_sim.f`` with ``vmt_top`` as the top
-and ``dv/tb`` and ``dv/model`` on the Python path. The model's own tests run
-with pytest in ``dv/model``. A failed cocotb test leaves the simulator's exit
-status at zero, so the results file must be read. A failing concurrent
-assertion of a bound checker does not fail the cocotb test, so the run must
-also fail on any assertion failure in the simulation log.
+``make test`` runs the unit benches and every top-level module on the
+simulator, with ``vmt_top`` as the top, the RTL, the macro models and every
+bound checker, and ``dv/tb``, ``dv/model`` and ``dv/unit`` on the Python path.
+The model's own tests run with pytest in ``dv/model``. A failed cocotb test
+leaves the simulator's exit status at zero, while a failing concurrent
+assertion makes it non-zero without failing the cocotb test, so
+``dv/check_results.py`` reads both the results file and the exit status. The
+target runs take ``VMT_XINGS`` crossings, 20,000 by default.
