@@ -15,7 +15,7 @@ SEED       ?= 1
 ROOT       := $(CURDIR)
 PYPATH     := $(ROOT)/dv/model:$(ROOT)/dv/tb:$(ROOT)/dv/unit
 
-.PHONY: all ci lint test elab formal test-unit test-top synth mutants clean
+.PHONY: all ci lint test elab formal test-model test-unit test-top synth mutants clean
 
 all: ci
 
@@ -53,10 +53,13 @@ $(BUILD)/sim/top.f: $(RTL_F) $(MACROS) $(CHECKERS)
 UNIT_BENCHES := ident track gather
 TOP_TESTS    := $(basename $(notdir $(sort $(wildcard dv/tb/test_top_*.py))))
 
-test: test-unit test-top
+test: test-model test-unit test-top
 	$(PYTHON) dv/check_results.py \
 	  $(foreach u,$(UNIT_BENCHES),$(BUILD)/unit/$(u)/results.xml) \
 	  $(foreach t,$(TOP_TESTS),$(BUILD)/top/$(t)/results.xml)
+
+test-model:
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 
 test-unit: $(foreach u,$(UNIT_BENCHES),$(BUILD)/unit/$(u)/results.xml)
 
