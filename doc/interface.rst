@@ -563,8 +563,11 @@ Counters are 32 bits, saturate at all ones and clear on any write.
    0x110   CNT_FLAG0..7    words with flag i set, at 0x110 + 4·i
    ======  ==============  ================================================
 
-While reading is stopped by recovery, CNT_LOST counts one per ten cycles from
-the error pop to the restart pop. Every discarded crossing also counts one.
+After an error pop in cycle t\ :sub:`e` that starts a recovery, CNT_LOST adds
+one in every cycle t\ :sub:`e` + 10·k (k ≥ 1) before the restart pop. Every
+discarded crossing also adds one. CNT_RECOVERY adds one for every error pop
+that starts hunting, and none for an error pop that leads to idle or
+injection.
 
 10.4 Static tables
 ------------------

@@ -16,13 +16,13 @@ TABLE = ROOT / "dv/mutants/mutants.tsv"
 TIMEOUT_S = 1200
 
 
-def load(units):
+def load(units, ids):
     rows = []
     lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
     header = lines[0].split("\t")
     for line in lines[1:]:
         row = dict(zip(header, line.split("\t")))
-        if not units or row["unit"] in units:
+        if (not units or row["unit"] in units) and (not ids or row["id"] in ids):
             rows.append(row)
     return rows
 
@@ -62,11 +62,12 @@ def run_one(row, build):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="*", default=[])
+    parser.add_argument("--ids", nargs="*", default=[])
     parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     build = ROOT / "build/mutants"
     build.mkdir(parents=True, exist_ok=True)
-    rows = load(args.units)
+    rows = load(args.units, args.ids)
     if not rows:
         print("no mutants selected")
         return 1
