@@ -14,7 +14,8 @@ set_clock_uncertainty 50 [get_clocks clk]
 # ----------------------------------------------------------------------------
 # Ports
 # ----------------------------------------------------------------------------
-set data_inputs [remove_from_collection [all_inputs] [get_ports {clk rst_n}]]
+set data_inputs [get_ports {psel penable pwrite paddr* pwdata* pstrb* pprot* \
+                            sec_valid* sec_data* req_ready* rep_valid* rep_data*}]
 
 set_input_delay  -max 500 -clock clk $data_inputs
 set_input_delay  -min 50  -clock clk $data_inputs
