@@ -37,7 +37,12 @@ def read_results(path):
 
 
 def read_estimate(path):
-    for line in path.read_text().splitlines():
+    text = path.read_text()
+    for code in ("SDC-002", "SDC-006"):
+        if f"[{code}]" in text:
+            line = next(l for l in text.splitlines() if f"[{code}]" in l)
+            fail(f"constraints not applied: {line}")
+    for line in text.splitlines():
         match = ESTIMATE.search(line)
         if match:
             spare = match.group(6)
