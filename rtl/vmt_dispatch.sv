@@ -197,6 +197,7 @@ module vmt_dispatch
       .MACRO("64x256")
   ) u_row_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (list_queue || row_read),
       .we   (list_queue),
       .addr (list_queue ? queue_wr_ptr_q : queue_rd_ptr_q),
@@ -299,7 +300,8 @@ module vmt_dispatch
       .MACRO("256x32")
   ) u_m1_win_ram (
       .clk  (clk),
-      .en   (m1_tbl_write || (cur_issue && (issue_cand.side != 2'd3))),
+      .rst_n(rst_n),
+      .en   (m1_tbl_write || cur_issue),
       .we   (m1_tbl_write),
       .addr (m1_addr),
       .wdata(regs_disp_tbl_wr.data),
@@ -353,7 +355,7 @@ module vmt_dispatch
         last_s2 <= last_s1;
         cand_s2 <= cand_s1;
         for (int pos = 0; pos < NUM_M1_WIN; pos++) begin
-          m1_sector_s2[pos] <= (cand_s1.side == 2'd3) ? NO_SECTOR : m1_rdata.sector[pos];
+          m1_sector_s2[pos] <= m1_rdata.sector[pos];
         end
       end
     end
@@ -541,16 +543,11 @@ module vmt_dispatch
   assign geo_tbl_write = regs_disp_tbl_wr.valid && (regs_disp_tbl_wr.table_sel == TBL_GEO) &&
                          (regs_disp_tbl_wr.index < 10'(NUM_SECTORS));
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int sector = 0; sector < NUM_SECTORS; sector++) begin
-        geo_q[sector] <= '0;
-      end
-    end else begin
-      for (int sector = 0; sector < NUM_SECTORS; sector++) begin
-        if (geo_tbl_write && (regs_disp_tbl_wr.index[SECTOR_W-1:0] == SECTOR_W'(sector))) begin
-          geo_q[sector] <= regs_disp_tbl_wr.data[$bits(geo_t)-1:0];
-        end
+  // The table is not reset, like every static table.
+  always_ff @(posedge clk) begin
+    for (int sector = 0; sector < NUM_SECTORS; sector++) begin
+      if (geo_tbl_write && (regs_disp_tbl_wr.index[SECTOR_W-1:0] == SECTOR_W'(sector))) begin
+        geo_q[sector] <= regs_disp_tbl_wr.data[$bits(geo_t)-1:0];
       end
     end
   end

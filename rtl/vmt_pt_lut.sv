@@ -84,6 +84,7 @@ module vmt_pt_lut
           .MACRO("256x32")
       ) u_ram (
           .clk  (clk),
+          .rst_n(rst_n),
           .en   (ram_write || ram_read),
           .we   (ram_write),
           .addr (ram_addr),

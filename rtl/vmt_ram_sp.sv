@@ -3,9 +3,8 @@
 // Single-port RAM wrapper, flops or ASAP7 macros
 // ============================================================================
 
-// Arrays of at most 4,096 bits stay in flops. Larger ones are tiled onto the
-// fakeram7 macro named by MACRO. Read data appears the cycle after a read
-// enable and holds until the next read.
+// Read data holds until the next read in both forms. A macro drives its output
+// only in the cycle after a read, so a holding register covers the others.
 module vmt_ram_sp #(
     parameter  int unsigned DEPTH  = 256,
     parameter  int unsigned WIDTH  = 32,
@@ -13,6 +12,10 @@ module vmt_ram_sp #(
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
+    // flops keep no control state, so only macros use the reset
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic              rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic              en,
     input  logic              we,
     input  logic [ADDR_W-1:0] addr,
@@ -121,6 +124,29 @@ module vmt_ram_sp #(
       end
     end
 
+    // The macro columns can be wider than the array.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [COLS*MACRO_WIDTH-1:0] macro_rdata;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [           WIDTH-1:0] hold_q;
+    logic                        read_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_q <= 1'b0;
+      end else begin
+        read_q <= en && !we;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_q) begin
+        hold_q <= WIDTH'(macro_rdata);
+      end
+    end
+
+    assign rdata = read_q ? WIDTH'(macro_rdata) : hold_q;
+
     if (ROWS > 1) begin : g_row_mux
       logic [ROW_W-1:0] row_sel_q;
 
@@ -130,9 +156,9 @@ module vmt_ram_sp #(
         end
       end
 
-      assign rdata = WIDTH'(row_rdata[row_sel_q]);
+      assign macro_rdata = row_rdata[row_sel_q];
     end else begin : g_row_direct
-      assign rdata = WIDTH'(row_rdata[0]);
+      assign macro_rdata = row_rdata[0];
     end
 
   end

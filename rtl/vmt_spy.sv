@@ -386,6 +386,7 @@ module vmt_spy
       .MACRO("256x256")
   ) u_in_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (in_ram_en),
       .we   (in_ram_we),
       .addr (in_ram_addr),
@@ -458,6 +459,7 @@ module vmt_spy
       .MACRO("128x64")
   ) u_out_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (out_ram_en),
       .we   (out_ram_we),
       .addr (out_ram_addr),

@@ -3,7 +3,8 @@
 // Behavioural simulation model of the ASAP7 fakeram7_256x32 macro
 // ============================================================================
 
-// Read data is registered and holds between reads. Contents start unknown.
+// Read data is valid only in the cycle after a read and unknown otherwise, as
+// the macro gives no hold. Contents start unknown.
 module fakeram7_256x32 (
     input  logic        clk,
     input  logic        ce_in,
@@ -16,12 +17,13 @@ module fakeram7_256x32 (
   logic [31:0] mem[256];
 
   always_ff @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem[addr_in];
-      end
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
     end
   end
 
