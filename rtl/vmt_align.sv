@@ -523,14 +523,15 @@ module vmt_align
   // ==========================================================================
   // Commit window and status
   // ==========================================================================
-  assign align_regs_commit_ok = stopped || next_pop;
+  // No commit lands in the wait before a restart pop, because the restart
+  // window was built from the RESTART_ID in force when the wait began.
+  assign align_regs_commit_ok = (stopped && !in_wait) || next_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       align_regs_status <= '0;
     end else begin
-      align_regs_status.reading        <= (state_d == ST_READ) ||
-          ((state_d == ST_INJECT) && !inject_first_d);
+      align_regs_status.reading <= (state_d == ST_READ) || (state_d == ST_INJECT);
       align_regs_status.hunting <= (state_d == ST_HUNT) || (state_d == ST_WAIT);
       align_regs_status.lane_not_ready <= fifo_empty | ({NUM_LANES{in_hunt || in_wait}} &
           ~head_marker);

@@ -19,6 +19,7 @@ bind vmt_align vmt_align_chk u_align_chk (
     .in_read               (in_read),
     .in_inject             (in_inject),
     .stopped               (stopped),
+    .in_wait               (in_wait),
     .xing_pop              (xing_pop),
     .discard               (discard),
     .sync_error            (sync_error),

@@ -32,6 +32,7 @@ module vmt_align_chk
     input logic in_read,
     input logic in_inject,
     input logic stopped,
+    input logic in_wait,
     input logic xing_pop,
     input logic discard,
     input logic sync_error,
@@ -83,8 +84,16 @@ module vmt_align_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (xing_pop ##1 (in_read || in_inject)) |-> ##(CYCLES_PER_XING - 1) xing_pop);
 
+  // a restart pop follows the wait, in which no commit lands
   a_commit_before_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) xing_pop |-> $past(align_regs_commit_ok));
+  assert property (@(posedge clk) disable iff (!rst_n) (xing_pop && !$past(
+      stopped
+  )) |-> $past(
+      align_regs_commit_ok
+  ));
+
+  a_no_commit_in_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) in_wait |-> !align_regs_commit_ok);
 
   a_commit_only_at_boundary :
   assert property (@(posedge clk) disable iff (!rst_n)
