@@ -74,8 +74,18 @@ module vmt_gather
     end
   end
 
-  // No slot is offered while the unit is in reset.
-  assign gath_disp_free = rst_n ? ~slot_valid_q : '0;
+  // No slot is offered while the unit is in reset and in the cycle after.
+  logic gath_live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gath_live_q <= 1'b0;
+    end else begin
+      gath_live_q <= 1'b1;
+    end
+  end
+
+  assign gath_disp_free = gath_live_q ? ~slot_valid_q : '0;
 
   // ==========================================================================
   // Abort

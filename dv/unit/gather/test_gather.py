@@ -486,8 +486,10 @@ async def test_reset_in_traffic(dut):
         getattr(dut, name).value = 0
     await bench.reset(4, ['gath_pool_valid', 'gath_dec_mismatch', 'gath_all_late',
                           'gath_disp_free'])
-    # the free flags are registered, so they read all free from the first
-    # cycle after reset
+    # no slot is offered in the first cycle after reset either
+    await ReadOnly()
+    bench.check('no slot free in the first cycle after reset', 0, bench.read('gath_disp_free'))
+    await FallingEdge(dut.clk)
     await ReadOnly()
     bench.free_seen = bench.read('gath_disp_free')
     bench.check('every slot free after reset', (1 << NUM_SLOTS) - 1, bench.free_seen)
