@@ -229,6 +229,7 @@ def test_latency_decrease_discards(before, after, discarded):
     bench.write('CTRL', 3)
     bench.run(3000)
     assert bench.model.counters['discarded'] == discarded
+    assert bench.model.counters['lost'] == discarded
     ids = [fields(x.word) for _, x in bench.words]
     times = [c for c, _ in bench.words]
     assert all(b > a for a, b in zip(times, times[1:]))
@@ -257,6 +258,85 @@ def test_commit_applies_to_first_pop_after_two_cycles():
     first_new = next(x for x in tagged if x.cfg.threshold == 9)
     assert first_new.t >= access + 2
     assert all(x.cfg.threshold != 9 for x in tagged if x.t < first_new.t)
+
+
+# =============================================================================
+# Lost crossings and recoveries
+# =============================================================================
+
+def error_and_restart(bench):
+    pops = bench.model.pops
+    index = next(k for k, pop in enumerate(pops) if pop[2])
+    return pops[index][0], pops[index + 1][0]
+
+
+@pytest.mark.parametrize('fault,offset', [('flip0', -1), ('drop', -40), ('dup', 30)])
+def test_lost_counts_every_ten_cycles_to_restart(fault, offset):
+    bench = Bench(seed=51, plan=lambda n: {'empty': True})
+    enable(bench)
+    bench.run(3000)
+    bench.lanes.faults[(29, 512 + offset)] = fault
+    bench.run(10 * (512 + 300) - bench.cycle)
+    error_pop, restart_pop = error_and_restart(bench)
+    counters = bench.model.counters
+    assert counters['recovery'] == 1 and counters['discarded'] == 0
+    assert counters['lost'] == len(range(error_pop + 10, restart_pop, 10))
+    if offset == -1:
+        assert restart_pop - error_pop < 20
+    else:
+        assert counters['lost'] > 20
+
+
+def test_lost_counts_discards_and_error_in_gap():
+    bench = Bench(seed=52, plan=lambda n: {'empty': True})
+    enable(bench, latency=511)
+    bench.run(3000)
+    serial = bench.lanes.next_serial
+    bench.lanes.faults[(44, serial)] = 'flip0'
+    bench.write('LATENCY', 64)
+    bench.write('CTRL', 3)
+    bench.run(10 * (serial + 300) - bench.cycle)
+    error_pop, restart_pop = error_and_restart(bench)
+    counters = bench.model.counters
+    ticks = len(range(error_pop + 10, restart_pop, 10))
+    assert counters['recovery'] == 1 and 0 < counters['discarded'] < 44
+    assert counters['lost'] == counters['discarded'] + ticks
+    assert not any((x.word >> 24) & 1 for _, x in bench.words)
+
+
+# =============================================================================
+# Spy freeze
+# =============================================================================
+
+@pytest.mark.parametrize('mask', [0, 0x7E, 1])
+def test_freeze_mask_stops_recording(mask):
+    bench = Bench(seed=53, plan=lambda n: {'muons': (0, 2), 'noise': 0.01})
+    enable(bench, mode=0x10, latency=205)
+    bench.write('FREEZE_MASK', mask)
+    bench.run(3000)
+    bench.lanes.faults[(20, 511)] = 'flip0'
+    bench.run(10 * 700 - bench.cycle)
+    model = bench.model
+    error = next(x for x in model.crossings if x.sync)
+    if not mask & 1:
+        assert not model.freeze and model.spy_in_rows[0].t > error.release
+        return
+    assert model.freeze and model.frozen_at == error.release
+    popped = [x for x in model.crossings if x.t > error.t]
+    recorded = [x for x in popped if x.spy]
+    assert recorded and all(x.t <= error.release for x in recorded)
+    assert all(x.t > error.release for x in popped if not x.spy)
+    assert all(model.spy_out[x.ident] is x for x in recorded)
+
+
+def test_freeze_mask_outside_spy_sets_freeze():
+    bench = Bench(seed=54, plan=lambda n: {'empty': True})
+    enable(bench)
+    bench.write('FREEZE_MASK', 1)
+    bench.run(3000)
+    bench.lanes.faults[(20, 400)] = 'flip0'
+    bench.run(10 * 700 - bench.cycle)
+    assert bench.model.freeze and not bench.model.spy_in_rows
 
 
 # =============================================================================

@@ -225,8 +225,11 @@ class VmtModel:
         self.spy_in_rows = {}
         self.spy_buffer = [0] * 29
         self.input_recording = True
+        self.frozen_at = None
 
-        self.counters = {'recovery': 0, 'late': 0, 'discarded': 0, 'restart_blocked': 0}
+        self.counters = {'recovery': 0, 'lost': 0, 'late': 0, 'discarded': 0,
+                         'restart_blocked': 0}
+        self.recovery_from = None
         self.pops = []
         self.lane_words = []
         self.replies = []
@@ -270,6 +273,7 @@ class VmtModel:
         self._replies(cycle)
 
         self._alignment(cycle)
+        self._count_lost(cycle)
         self._write_lanes(cycle)
         self._stopped_commit(cycle)
 
@@ -613,9 +617,21 @@ class VmtModel:
                         or self.cfg.opmode == OP_INJECT)
         if sync and not ends_reading:
             self.counters['recovery'] += 1
+            self.recovery_from = cycle
             self._start_hunt(cycle, first=False)
         else:
             self.next_pop = cycle + CYCLES_PER_XING
+
+    def _count_lost(self, cycle):
+        # one lost crossing per ten cycles after the error pop, up to the restart pop
+        if self.recovery_from is None:
+            return
+        if self.state not in ('hunt', 'wait'):
+            self.recovery_from = None
+            return
+        elapsed = cycle - self.recovery_from
+        if elapsed > 0 and elapsed % CYCLES_PER_XING == 0:
+            self.counters['lost'] += 1
 
     def _pop_injected(self, cycle):
         self.last_pop = cycle
@@ -647,6 +663,7 @@ class VmtModel:
         release = cycle + cfg.latency
         if release <= self.last_release:
             self.counters['discarded'] += 1
+            self.counters['lost'] += 1
             self.resync_pending = True
             self.log('crossing %d at %d discarded' % (ident, cycle))
             return None
@@ -867,11 +884,13 @@ class VmtModel:
     def _freeze(self, cycle):
         self.freeze = True
         self.input_recording = False
+        self.frozen_at = cycle
 
     def _record_output(self, crossing):
-        if not crossing.spy:
-            return
-        self.spy_out[crossing.ident] = crossing
+        if crossing.spy:
+            self.spy_out[crossing.ident] = crossing
+
+        # any word with a masked flag freezes, recorded or not
         flags = (crossing.word >> 24) & 0xFF
         if flags & self.freeze_mask and not self.freeze:
             self._freeze(crossing.release)

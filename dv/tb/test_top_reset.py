@@ -6,7 +6,7 @@
 import cocotb
 
 from vmt_env import Env, bring_up, crossings_param
-from vmt_model import ID_VALUE
+from vmt_model import ID_VALUE, SYNC, RESYNC
 
 LIGHT = {'muons': (0, 2), 'noise': 0.01}
 
@@ -139,4 +139,126 @@ async def test_register_access(dut):
     status = await env.read(regs.STATUS, check=False)
     assert status & regs.STATUS_IDLE and not status & regs.STATUS_COMMIT_PENDING
     assert bool(status & regs.STATUS_ACTIVE_BANK) == bool(env.model.active)
+    env.assert_clean()
+
+
+# =============================================================================
+# Spy freeze and lost crossings
+# =============================================================================
+
+def flag_fault_before_marker(env, lane):
+    # a flag error on the word before the marker keeps the recovery short
+    marker = (env.lanes.next_serial // 128 + 1) * 128
+    env.lanes.faults[(lane, marker - 1)] = 'flip0'
+    return marker
+
+
+async def spy_state(env):
+    ctrl = await env.read(env.regs.CTRL)
+    status = await env.read(env.regs.STATUS, check=False)
+    return bool(ctrl & env.regs.CTRL_FREEZE), bool(status & env.regs.STATUS_SPY_FROZEN)
+
+
+@cocotb.test()
+async def test_spy_freeze_by_mask(dut):
+    env = await bring_up(dut, 304, traffic_plan=light_plan, round_trip=20, spread=4,
+                         bank={'mode': 0x10, 'latency': 205})
+    regs = env.regs
+    model = env.model
+
+    # SYNC and RESYNC words with a zero mask, then with every other flag masked
+    for round_index, mask in enumerate((0, 0xFF & ~((1 << SYNC) | (1 << RESYNC)))):
+        await env.write(regs.FREEZE_MASK, mask)
+        marker = flag_fault_before_marker(env, 20)
+        await env.until(10 * (marker + 45))
+        assert env.stats['sync'] == round_index + 1 and env.stats['resync'] == round_index + 2
+        assert await spy_state(env) == (False, False), 'spy frozen with mask 0x%02x' % mask
+
+    # a SYNC word freezes the spy
+    await env.write(regs.FREEZE_MASK, 1 << SYNC)
+    marker = flag_fault_before_marker(env, 20)
+    await env.until(10 * marker)
+    while model.frozen_at is None and env.cycle < 10 * (marker + 60):
+        await env.cycles(1)
+    error = [x for x in model.crossings if x.sync][-1]
+    assert model.frozen_at == error.release
+    recorded = [x for x in model.crossings if x.spy and x.t > error.t]
+    last = recorded[-1]
+    env.log.info('error pop %d, freeze %d, last recorded pop %d, next pop %d'
+                 % (error.t, model.frozen_at, last.t, model.next_pop))
+    assert len(recorded) >= 10
+
+    # FREEZE at once, SPY_FROZEN only after the last recorded word
+    await env.until(model.frozen_at + 30)
+    assert await spy_state(env) == (True, False)
+    await env.until(last.release + 30)
+    assert await spy_state(env) == (True, True)
+    later = [x for x in model.crossings if x.t > model.frozen_at]
+    assert len(later) >= 15 and not any(x.spy for x in later)
+
+    # rows of the last recorded crossings pair up, later identifiers keep older rows
+    checked, dispatched = await env.check_output_spy()
+    kept = [(last.ident + k) % 128 for k in range(1, 5)]
+    rows = [error.ident] + [x.ident for x in recorded[:2] + recorded[-4:]] + kept
+    assert all(model.spy_out[x.ident] is model.spy_in_rows[x.ident] is x
+               for x in recorded[-4:] + [error])
+    first_kept = next(x for x in later if x.ident == kept[0])
+    assert first_kept.hits != model.spy_in_rows[kept[0]].hits
+    inputs = await env.check_input_spy(rows)
+    env.log.info('output rows %d, dispatched %d, input rows %d' % (checked, dispatched, inputs))
+    assert checked == 128 and inputs == len(rows)
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_lost_and_recovery_counters(dut):
+    env = await bring_up(dut, 305, traffic_plan=light_plan, round_trip=20, spread=4,
+                         bank={'latency': 120})
+    model = env.model
+
+    async def compare(stage):
+        await env.cycles(20)
+        for name, key in (('CNT_LOST', 'lost'), ('CNT_RECOVERY', 'recovery')):
+            read = await env.read(getattr(env.regs, name), check=False)
+            if read != model.counters[key]:
+                env.error('%s after %s reads %s, expected %d'
+                          % (name, stage, read, model.counters[key]))
+        env.log.info('after %s: %s' % (stage, model.counters))
+
+    # short recovery at the marker, then a long one from a dropped word
+    marker = flag_fault_before_marker(env, 20)
+    await env.until(10 * (marker + 40))
+    assert model.counters['recovery'] == 1 and model.state == 'read'
+    await compare('flag fault before the marker')
+    marker = (env.lanes.next_serial // 128 + 1) * 128
+    env.lanes.faults[(33, marker + 40)] = 'drop'
+    await env.until(10 * (marker + 128 + 40))
+    assert model.counters['recovery'] == 2 and model.counters['lost'] > 60
+    await compare('dropped word')
+
+    # latency decrease of 45 cycles
+    lost = model.counters['lost']
+    await env.commit(latency=75)
+    await env.wait_commit_applied()
+    await env.cycles(10 * 30)
+    assert model.counters['lost'] - lost == model.counters['discarded'] == 4
+    await compare('latency decrease')
+
+    # flag error inside the gap of a 511 to 90 decrease
+    await env.commit(latency=511)
+    await env.wait_commit_applied()
+    await env.cycles(10 * 60)
+    sync_words = env.stats['sync']
+    serial = env.lanes.next_serial
+    env.lanes.faults[(44, serial)] = 'flip0'
+    await env.commit(latency=90)
+    await env.wait_commit_applied()
+    await env.until(10 * ((serial // 128 + 1) * 128 + 60))
+    assert model.counters['recovery'] == 3 and env.stats['sync'] == sync_words
+    assert model.counters['discarded'] > 4 and model.state == 'read'
+    await compare('flag error in a latency gap')
+
+    await env.enable(False)
+    await env.drain()
+    await env.check_counters()
     env.assert_clean()

@@ -563,6 +563,7 @@ class Env:
             for bit in range(8):
                 flags[bit] += (word >> (24 + bit)) & 1
         expected = [(regs.CNT_WORDS, 'CNT_WORDS', len(self.words)),
+                    (regs.CNT_LOST, 'CNT_LOST', self.model.counters['lost']),
                     (regs.CNT_RECOVERY, 'CNT_RECOVERY', self.model.counters['recovery']),
                     (regs.CNT_LATE, 'CNT_LATE', self.model.counters['late'])]
         expected += [(regs.CNT_FLAG(bit), 'CNT_FLAG%d' % bit, flags[bit]) for bit in range(8)]
