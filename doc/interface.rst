@@ -696,8 +696,11 @@ clear copies the row into the buffer. Bit 8 selects the output spy RAM
 input spy RAM while the active bank is spy and not frozen, while it is inject,
 and while a row write or injection read is under way. It uses the output spy
 RAM while the active bank is spy or inject and not frozen, and until every
-recorded word has left. Only command writes can be refused, so software
-freezes the spy or selects normal mode before it reads rows.
+recorded word has left. The input row of a crossing popped in cycle t is
+written in cycles t + 1 to t + 4, so a command write to the input spy RAM whose
+setup cycle falls in that window is refused, even when recording was frozen in
+the meantime. Only command writes can be refused, so software freezes the spy
+or selects normal mode before it reads rows.
 
 13 Reset
 ========
