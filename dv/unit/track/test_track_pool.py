@@ -16,6 +16,7 @@ from vmt_bench import Bench
 TRACK_BUDGET = 40
 NUM_ENGINES = 8
 DRAIN_CYCLES = 400
+READY_WATCHDOG = 2 * TRACK_BUDGET
 ABORT_SETTLE = 2
 DEFAULT_FOI_X = (16, 5, 3, 5)
 DEFAULT_FOI_Y = (1, 1, 1, 1)
@@ -155,8 +156,14 @@ class TrackBench(Bench):
         self.expect(item)
         self.dut.gath_pool_valid.value = 1
         self.dut.gath_pool_cand.value = item.word
+        waited = 0
         while True:
             await self.settle()
+            # an engine frees within the budget, so a longer wait is a hang
+            waited += 1
+            if waited > READY_WATCHDOG:
+                self.fail('pool not ready', f'{READY_WATCHDOG} cycles with a candidate waiting')
+                raise AssertionError(f'cycle watchdog: pool not ready for {READY_WATCHDOG} cycles')
             if self.read('pool_gath_ready'):
                 item.load_cycle = self.cycle
                 self.outstanding.append(item)
