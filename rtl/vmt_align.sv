@@ -17,7 +17,7 @@ module vmt_align
     // configuration
     input cfg_bank_t [1:0] regs_align_cfg_bank,
     input logic            regs_align_active_bank,
-    input logic            regs_align_active_lut,
+    input logic            regs_align_active_lut_bank,
     input logic            regs_align_enable,
 
     // decision ring
@@ -487,7 +487,7 @@ module vmt_align
     xing_d.ts       = now;
     xing_d.id       = xing_id;
     xing_d.bank     = regs_align_active_bank;
-    xing_d.lut_bank = regs_align_active_lut;
+    xing_d.lut_bank = regs_align_active_lut_bank;
     xing_d.sync_err = sync_error;
     xing_d.resync   = resync_q || restart_pop;
   end

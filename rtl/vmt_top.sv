@@ -68,7 +68,7 @@ module vmt_top
   logic                                  regs_all_active_bank;
   logic                                  regs_all_active_lut_bank;
   logic                                  regs_align_enable;
-  logic                                  regs_disp_half;
+  logic                                  regs_all_half;
   tbl_wr_t                               regs_all_tbl_wr;
   pt_wr_t                                regs_pool_pt_wr;
   logic                                  regs_spy_freeze;
@@ -123,26 +123,26 @@ module vmt_top
   // Alignment and sync supervisor
   // ==========================================================================
   vmt_align u_align (
-      .clk                   (clk),
-      .rst_n                 (rst_sync_n),
-      .now                   (now),
-      .sec_valid             (sec_valid),
-      .sec_data              (sec_data),
-      .regs_align_cfg_bank   (regs_all_cfg_bank),
-      .regs_align_active_bank(regs_all_active_bank),
-      .regs_align_active_lut (regs_all_active_lut_bank),
-      .regs_align_enable     (regs_align_enable),
-      .dec_align_open        (dec_all_open),
-      .align_all_xing_valid  (align_all_xing_valid),
-      .align_all_xing        (align_all_xing),
-      .align_all_hits        (align_all_hits),
-      .align_spy_inj_req     (align_spy_inj_req),
-      .align_spy_inj_id      (align_spy_inj_id),
-      .spy_align_inj_hits    (spy_align_inj_hits),
-      .align_regs_commit_ok  (align_regs_commit_ok),
-      .align_regs_status     (align_regs_status),
-      .align_regs_ev_lost    (align_regs_ev_lost),
-      .align_regs_ev_recovery(align_regs_ev_recovery)
+      .clk                       (clk),
+      .rst_n                     (rst_sync_n),
+      .now                       (now),
+      .sec_valid                 (sec_valid),
+      .sec_data                  (sec_data),
+      .regs_align_cfg_bank       (regs_all_cfg_bank),
+      .regs_align_active_bank    (regs_all_active_bank),
+      .regs_align_active_lut_bank(regs_all_active_lut_bank),
+      .regs_align_enable         (regs_align_enable),
+      .dec_align_open            (dec_all_open),
+      .align_all_xing_valid      (align_all_xing_valid),
+      .align_all_xing            (align_all_xing),
+      .align_all_hits            (align_all_hits),
+      .align_spy_inj_req         (align_spy_inj_req),
+      .align_spy_inj_id          (align_spy_inj_id),
+      .spy_align_inj_hits        (spy_align_inj_hits),
+      .align_regs_commit_ok      (align_regs_commit_ok),
+      .align_regs_status         (align_regs_status),
+      .align_regs_ev_lost        (align_regs_ev_lost),
+      .align_regs_ev_recovery    (align_regs_ev_recovery)
   );
 
   // ==========================================================================
@@ -169,7 +169,7 @@ module vmt_top
       .ident_disp_valid    (ident_disp_valid),
       .ident_disp_list     (ident_disp_list),
       .regs_disp_tbl_wr    (regs_all_tbl_wr),
-      .regs_disp_half      (regs_disp_half),
+      .regs_disp_half      (regs_all_half),
       .dec_disp_open       (dec_all_open),
       .dec_disp_abort_valid(dec_all_abort_valid),
       .dec_disp_abort_id   (dec_all_abort_id),
@@ -191,7 +191,7 @@ module vmt_top
   vmt_gather u_gather (
       .clk                 (clk),
       .rst_n               (rst_sync_n),
-      .regs_gath_half      (regs_disp_half),
+      .regs_gath_half      (regs_all_half),
       .disp_gath_wr_valid  (disp_gath_wr_valid),
       .disp_gath_wr_slot   (disp_gath_wr_slot),
       .disp_gath_wr_cand   (disp_gath_wr_cand),
@@ -275,7 +275,7 @@ module vmt_top
       .regs_all_active_bank    (regs_all_active_bank),
       .regs_all_active_lut_bank(regs_all_active_lut_bank),
       .regs_align_enable       (regs_align_enable),
-      .regs_all_half           (regs_disp_half),
+      .regs_all_half           (regs_all_half),
       .regs_all_tbl_wr         (regs_all_tbl_wr),
       .regs_pool_pt_wr         (regs_pool_pt_wr),
       .regs_spy_freeze         (regs_spy_freeze),
