@@ -57,7 +57,7 @@ module vmt_track_engine
   typedef logic signed [LIM_W-1:0] near_t;  // an in-field M2 offset
 
   // ==========================================================================
-  // Helpers
+  // Functions
   // ==========================================================================
   function automatic int unsigned geo_of_ref(input int unsigned ref_index);
     return (ref_index < 5) ? ref_index : ref_index + 1;
@@ -102,7 +102,9 @@ module vmt_track_engine
     logic [COL_W-1:0] index;
     index = '0;
     for (int i = 0; i < PADS_SMALL; i++) begin
-      if (one_hot[i]) index = index | COL_W'(i);
+      if (one_hot[i]) begin
+        index = index | COL_W'(i);
+      end
     end
     return index;
   endfunction
@@ -112,7 +114,9 @@ module vmt_track_engine
     near_t value;
     value = '0;
     for (int i = 0; i < PADS_SMALL; i++) begin
-      if (one_hot[i]) value = value | values[i];
+      if (one_hot[i]) begin
+        value = value | values[i];
+      end
     end
     return value;
   endfunction

@@ -38,7 +38,7 @@ module vmt_track_m1_search
   typedef logic signed [NEAR_W-1:0] near_t;
 
   // ==========================================================================
-  // Helpers
+  // Functions
   // ==========================================================================
   function automatic logic [COLS-1:0] lowest(input logic [COLS-1:0] bits);
     logic [COLS-1:0] one_hot;
@@ -68,7 +68,9 @@ module vmt_track_m1_search
     logic [COL_W-1:0] index;
     index = '0;
     for (int i = 0; i < COLS; i++) begin
-      if (one_hot[i]) index = index | COL_W'(i);
+      if (one_hot[i]) begin
+        index = index | COL_W'(i);
+      end
     end
     return index;
   endfunction
@@ -78,7 +80,9 @@ module vmt_track_m1_search
     logic [MAG_W-1:0] value;
     value = '0;
     for (int i = 0; i < COLS; i++) begin
-      if (one_hot[i]) value = value | MAG_W'(values[i]);
+      if (one_hot[i]) begin
+        value = value | MAG_W'(values[i]);
+      end
     end
     return value;
   endfunction
@@ -88,7 +92,9 @@ module vmt_track_m1_search
     near_t value;
     value = '0;
     for (int region = 0; region < NUM_SCALES; region++) begin
-      if (scale[region]) value = value | (near_t'(step) <<< (region + 1));
+      if (scale[region]) begin
+        value = value | (near_t'(step) <<< (region + 1));
+      end
     end
     return value;
   endfunction
