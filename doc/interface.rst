@@ -454,8 +454,9 @@ are fewer tracks) and its track count.
 
 Every crossing given a word opens the ring slot of its identifier in cycle t
 with the bank tags of the crossing. Its deadline is d = t + L − D with
-D = 4, and its word leaves in cycle t + L. The crossing is open in cycles t to
-d − 1 and closed from d on.
+D = 4, and its word leaves in cycle t + L. The crossing is open in cycles t + 2
+to d − 1 and closed before and after, so a reply for it in cycle t or t + 1 is
+LATE.
 
 In cycle d the crossing is complete when its count word has arrived and it has
 received exactly n results, each taken in a cycle before d. Count words and

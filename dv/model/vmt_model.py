@@ -21,6 +21,9 @@ DEADLINE_D = 4
 NUM_REQ_LANES = 8
 PAIRED_LANES = 5
 MIN_ENGINE_CYCLES = 2
+ROW_WRITE_CYCLES = 4
+INJECT_READ_CYCLES = 10
+SPY_HISTORY = 256
 
 SYNC, OVERFLOW, BUSY, TIMEOUT, MISSING, MISMATCH, LATE, RESYNC = range(8)
 FLAG_NAMES = ('SYNC', 'OVERFLOW', 'BUSY', 'TIMEOUT', 'MISSING', 'MISMATCH', 'LATE', 'RESYNC')
@@ -154,7 +157,7 @@ class Crossing:
         return len(self.cands)
 
     def open_at(self, cycle):
-        return self.t <= cycle < self.deadline
+        return self.t + 2 <= cycle < self.deadline
 
 
 # =============================================================================
@@ -226,6 +229,8 @@ class VmtModel:
         self.spy_buffer = [0] * 29
         self.input_recording = True
         self.frozen_at = None
+        self.spy_busy = {}
+        self.input_windows = deque()
 
         self.counters = {'recovery': 0, 'lost': 0, 'late': 0, 'discarded': 0,
                          'restart_blocked': 0}
@@ -251,8 +256,9 @@ class VmtModel:
     def request_presented(self, lane, word):
         self.requests.append((lane, word, False))
 
-    def apb_access(self, write, addr, data):
+    def apb_access(self, write, addr, data, setup=None):
         """Access cycle of one APB transfer; returns the predicted (pslverr, rdata)."""
+        self.setup = self.cycle - 1 if setup is None else setup
         result = self._apb_predict(write, addr, data)
         self.apb.append((write, addr, data, result[0]))
         return result
@@ -275,6 +281,7 @@ class VmtModel:
         self._alignment(cycle)
         self._count_lost(cycle)
         self._write_lanes(cycle)
+        self._spy_snapshot(cycle)
         self._stopped_commit(cycle)
 
         released = []
@@ -376,7 +383,9 @@ class VmtModel:
         if 0x8000 <= addr <= 0x8070:
             return False, None
         if addr == 0x8080:
-            return (None, None) if write else (False, None)
+            if not write:
+                return False, None
+            return self.spy_busy.get(self.setup, (None, None))[(data >> 8) & 1], None
         return True, 0
 
     def _apply_apb(self, cycle):
@@ -661,7 +670,15 @@ class VmtModel:
     def _open(self, cycle, ident, hits, sync, injected):
         cfg = self.cfg
         release = cycle + cfg.latency
+        recorded = (cfg.opmode == OP_SPY or injected) and self.input_recording
+        if recorded and not injected:
+            self.input_windows.append((cycle + 1, cycle + ROW_WRITE_CYCLES, True))
+        if injected:
+            self.input_windows.append((cycle, cycle + INJECT_READ_CYCLES - 1, None))
         if release <= self.last_release:
+            if recorded and not injected:
+                # the datasheet leaves the row of a discarded crossing open
+                self.input_windows[-1] = self.input_windows[-1][:2] + (None,)
             self.counters['discarded'] += 1
             self.counters['lost'] += 1
             self.resync_pending = True
@@ -679,7 +696,7 @@ class VmtModel:
         self.to_finalize.append(crossing)
         self.to_release.append(crossing)
 
-        crossing.spy = (cfg.opmode == OP_SPY or injected) and self.input_recording
+        crossing.spy = recorded
         if crossing.spy and not injected:
             self.spy_in_rows[ident] = crossing
 
@@ -885,6 +902,23 @@ class VmtModel:
         self.freeze = True
         self.input_recording = False
         self.frozen_at = cycle
+
+    def _spy_snapshot(self, cycle):
+        # spy RAMs in use in this cycle, for command writes whose setup cycle it is
+        opmode = self.cfg.opmode
+        while self.input_windows and self.input_windows[0][1] < cycle:
+            self.input_windows.popleft()
+        windows = [busy for first, last, busy in self.input_windows if first <= cycle <= last]
+        if opmode == OP_INJECT or (opmode == OP_SPY and not self.freeze) or True in windows:
+            input_busy = True
+        elif windows:
+            input_busy = None
+        else:
+            input_busy = False
+        output_busy = ((opmode in (OP_SPY, OP_INJECT) and not self.freeze)
+                       or any(c.spy and c.release >= cycle for c in self.in_flight))
+        self.spy_busy[cycle] = (input_busy, output_busy)
+        self.spy_busy.pop(cycle - SPY_HISTORY, None)
 
     def _record_output(self, crossing):
         if crossing.spy:
