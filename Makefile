@@ -113,3 +113,4 @@ mutants:
 formal:
 	@mkdir -p $(BUILD)/formal
 	sby -f --prefix $(BUILD)/formal/vmt_decision formal/vmt_decision.sby
+	sby -f --prefix $(BUILD)/formal/M19 formal/mutants/M19_equiv.sby
