@@ -19,7 +19,7 @@ PYPATH     := $(ROOT)/dv/model:$(ROOT)/dv/tb:$(ROOT)/dv/unit
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab formal mutants
 
 # ============================================================================
 # Lint
