@@ -107,9 +107,9 @@ The checks below run in every test and fail the test on the first mismatch.
    output spy                            decision word, count word and results
                                          received of every recorded row, where a
                                          test freezes the spy
-   event counters                        CNT_WORDS, CNT_RECOVERY, CNT_LATE and
-                                         CNT_FLAG0..7, where a test stops the
-                                         links and reads them
+   event counters                        CNT_WORDS, CNT_LOST, CNT_RECOVERY,
+                                         CNT_LATE and CNT_FLAG0..7, where a test
+                                         stops the links and reads them
    ====================================  =======================================
 
 3.1 Engine timing
@@ -165,6 +165,14 @@ The following tests run random traffic and the reset and enable procedures.
                                          one more pop, words of crossings in flight
                                          on time, IDLE, re-enable with a new
                                          latency, event counters
+   test_spy_freeze_by_mask               FREEZE_MASK of zero, of other flags and
+                                         of SYNC, freeze when the SYNC word
+                                         leaves, FREEZE and SPY_FROZEN read back,
+                                         input and output rows paired
+   test_lost_and_recovery_counters       CNT_LOST and CNT_RECOVERY after flag
+                                         faults, a long recovery, a
+                                         latency-decrease discard and a flag
+                                         error inside the gap
    ====================================  =========================================
 
 4.2 Corner cases
