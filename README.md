@@ -60,4 +60,30 @@ listed in tools/README.rst.
 
 ## Measured results
 
-No figure has been measured yet.
+Every figure below was measured by the make target named beside it. The
+targets are the requirements' figures.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Spread of the decision latency over 20,000 random crossings, L = 80 | 0 cycles | 0 cycles, 20,000 words | `make test` (test_target1_latency_80) |
+| Spread of the decision latency over 20,000 random crossings, L = 200 | 0 cycles | 0 cycles, 20,000 words | `make test` (test_target1_latency_200) |
+| Timeouts at L = 200 with 12 worst-case candidates behind a 24-cycle round trip, 20,000 crossings of target-2 traffic | 0 | 0 TIMEOUT and 0 BUSY in 1,519 worst-case crossings | `make test` (test_target2_no_timeout) |
+| Flag mismatches reported in their own crossing's word | all | 56 of 56 | `make test` (test_target3_flag_mismatch_and_recovery) |
+| Crossings lost per recovery | at most 128 | at most 127, mean 68.9 | `make test` (test_target3_flag_mismatch_and_recovery) |
+| Engine load to result, 16 M3 pads hit and every station full | at most 40 cycles | 38 to 39 cycles | `make test` (unit/track test_worst_case) |
+| Slack at 2,500 ps, slow corner, layout estimate after repair | not negative | +8 ps | `make synth` |
+| Worst slack at 2,500 ps, ideal clock, before repair | | −1,027 ps (pT table write fan-out), align −343 ps, regs −153 ps | `make synth` |
+| Cells, registers, area | | 479,334 cells, 99,651 registers, 84,013 um2 | `make synth` |
+| Decision ring and abort path at four slots | proved | proved unbounded (k-induction) | `make formal` |
+| Mutants killed of 30 | 30, at most two waived | see `dv/mutants/` and the known issues | `make mutants` |
+
+## Known issues
+
+| Issue | Reason |
+|---|---|
+| A single duplicated word on a lane 15 crossings ahead can cost up to 141 crossings | the lane FIFO is full at that skew, so the extra word overflows it and the next common marker is lost; the bound of 128 holds within 140 cycles of skew |
+| Two faults can restart a lane misaligned | a false marker with the restart parity met while hunting is accepted, and the error is seen about 128 crossings later |
+| Place and route, equivalence of the netlist and the gate-level test have not been run | `make pnr` is not built yet |
+| Slack before repair is negative | synthesis meets 2,500 ps only by its layout estimate; the pT write fan-out, the alignment pop decision across 56 lanes and the engine's M2-to-M1 stage are the deepest paths and are not yet pipelined further |
+| The neighbour configuration banks are flop arrays inside the evaluators rather than behind the RAM wrapper | each bank is 896 bits, read once per cycle and written only while idle |
+| Line and branch coverage is not measured in CI | the coverage target is not built yet |
