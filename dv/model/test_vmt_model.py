@@ -340,6 +340,83 @@ def test_freeze_mask_outside_spy_sets_freeze():
 
 
 # =============================================================================
+# Spy commands
+# =============================================================================
+
+SPY_OUTPUT = 1 << 8
+
+
+def spy_command_refused(bench, data, setup):
+    """PSLVERR predicted for a command write whose setup cycle has been stepped."""
+    model = bench.model
+    model.cycle = bench.cycle + 1
+    return model.apb_access(True, REG['SPY_CMD'], data, setup)[0]
+
+
+def run_to(bench, cycle):
+    bench.run(cycle - bench.cycle)
+
+
+def spy_bench(seed, **bank):
+    bench = Bench(seed=seed, plan=lambda n: {'muons': (0, 2), 'noise': 0.01})
+    enable(bench, **bank)
+    bench.run(3000)
+    return bench
+
+
+def last_recorded_pop(model):
+    return max(x.t for x in model.spy_in_rows.values())
+
+
+@pytest.mark.parametrize('freeze_at,command_at,data,offset,refused', [
+    (-1,   0, 0,          10, False),
+    (0,    1, 0,          1,  True),
+    (3,    4, 0,          4,  True),
+    (4,    5, 0,          5,  False),
+    (0,    4, 0,          4,  True),
+    (0,    5, 0,          5,  False),
+    (None, 0, 0,          0,  True),
+    (4,    5, SPY_OUTPUT, 5,  True),
+])
+def test_spy_command_after_freeze(freeze_at, command_at, data, offset, refused):
+    bench = spy_bench(61, mode=0x10)
+    pop = bench.model.next_pop + 10
+    if freeze_at is not None:
+        run_to(bench, pop + freeze_at - 1)
+        bench.write('CTRL', 9)
+    run_to(bench, pop + command_at)
+    result = spy_command_refused(bench, data, pop + command_at)
+    bench.write('CTRL', 9)
+    bench.run(12)
+    assert pop + command_at - last_recorded_pop(bench.model) == offset
+    assert result is refused
+
+
+def test_spy_output_ram_until_last_recorded_word():
+    bench = spy_bench(62, mode=0x10)
+    bench.write('CTRL', 9)
+    bench.run(30)
+    last = last_recorded_pop(bench.model)
+    assert bench.model.pops[-1][0] > last
+    assert spy_command_refused(bench, 0, bench.cycle) is False
+    release = last + 200
+    run_to(bench, release)
+    assert spy_command_refused(bench, SPY_OUTPUT, release) is True
+    bench.step()
+    assert spy_command_refused(bench, SPY_OUTPUT, release + 1) is False
+
+
+@pytest.mark.parametrize('opmode,input_refused,output_refused', [(0, False, False),
+                                                                 (1, True, True),
+                                                                 (2, True, True)])
+def test_spy_command_by_opmode(opmode, input_refused, output_refused):
+    bench = spy_bench(63, mode=opmode << 4)
+    setups = range(bench.cycle - 20, bench.cycle + 1)
+    assert all(spy_command_refused(bench, 5, s) is input_refused for s in setups)
+    assert all(spy_command_refused(bench, SPY_OUTPUT | 5, s) is output_refused for s in setups)
+
+
+# =============================================================================
 # Replies
 # =============================================================================
 

@@ -231,6 +231,7 @@ class VmtModel:
         self.frozen_at = None
         self.spy_busy = {}
         self.input_windows = deque()
+        self.setup = cycle
 
         self.counters = {'recovery': 0, 'lost': 0, 'late': 0, 'discarded': 0,
                          'restart_blocked': 0}
@@ -670,15 +671,17 @@ class VmtModel:
     def _open(self, cycle, ident, hits, sync, injected):
         cfg = self.cfg
         release = cycle + cfg.latency
+        discarded = release <= self.last_release
         recorded = (cfg.opmode == OP_SPY or injected) and self.input_recording
-        if recorded and not injected:
-            self.input_windows.append((cycle + 1, cycle + ROW_WRITE_CYCLES, True))
+
+        # input spy RAM windows, unknown where the datasheet gives no cycles
         if injected:
             self.input_windows.append((cycle, cycle + INJECT_READ_CYCLES - 1, None))
-        if release <= self.last_release:
-            if recorded and not injected:
-                # the datasheet leaves the row of a discarded crossing open
-                self.input_windows[-1] = self.input_windows[-1][:2] + (None,)
+        elif recorded:
+            self.input_windows.append((cycle + 1, cycle + ROW_WRITE_CYCLES,
+                                       None if discarded else True))
+
+        if discarded:
             self.counters['discarded'] += 1
             self.counters['lost'] += 1
             self.resync_pending = True

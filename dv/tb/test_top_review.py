@@ -151,6 +151,134 @@ async def test_dr4_spy_freeze(dut):
 
 
 # =============================================================================
+# Spy commands around the last recorded row write
+# =============================================================================
+
+# freeze access and command setup cycles from a pop p (freeze None follows the
+# command), RAM, setup cycle from the last recorded pop, refused
+SPY_COMMAND_CASES = (
+    (-1,   0,    'input',  10, False),
+    (0,    1,    'input',  1,  True),
+    (1,    2,    'input',  2,  True),
+    (2,    3,    'input',  3,  True),
+    (3,    4,    'input',  4,  True),
+    (4,    5,    'input',  5,  False),
+    (5,    6,    'input',  6,  False),
+    (0,    2,    'input',  2,  True),
+    (0,    3,    'input',  3,  True),
+    (0,    4,    'input',  4,  True),
+    (0,    5,    'input',  5,  False),
+    (None, 0,    'input',  0,  True),
+    (4,    5,    'output', 5,  True),
+)
+
+
+INPUT_ROW_BITS = 907
+
+
+def input_row_fields(value):
+    return (value & ((1 << 896) - 1), (value >> 896) & 0x7F, (value >> 903) & 1,
+            (value >> 904) & 1)
+
+
+async def spy_command_case(env, rng, case, last_command):
+    freeze_at, command_at, ram, offset, refused = case
+    regs = env.regs
+    model = env.model
+    words = regs.SPY_IN_WORDS if ram == 'input' else regs.SPY_OUT_WORDS
+
+    # recording on and a known buffer
+    if model.freeze:
+        await env.write(regs.CTRL, env.ctrl_value(freeze=False))
+    # buffer bits above the 907 row bits read as zero
+    pattern = [rng.getrandbits(min(32, INPUT_ROW_BITS - 32 * k)) for k in range(words)]
+    for k, word in enumerate(pattern):
+        await env.write(regs.SPY_BUF(k), word)
+
+    # pop p and the row of the crossing that will be the last recorded one
+    pop = model.next_pop
+    while pop - 3 <= env.cycle:
+        pop += 10
+    ident = (model.counter + 1 + (pop - model.next_pop) // 10) % 128
+    row = (ident - 1) % 128 if freeze_at == -1 else ident
+    command = row | (regs.SPY_CMD_OUTPUT if ram == 'output' else 0)
+
+    # both transfers are queued from a cycle hook, so their setup cycles are exact
+    items = {}
+
+    def hook(cycle):
+        if freeze_at is not None and cycle == pop + freeze_at - 1:
+            items['freeze'] = env.apb.submit(True, regs.CTRL, env.ctrl_value(freeze=True),
+                                             check=False)
+        if cycle == pop + command_at:
+            items['command'] = env.apb.submit(True, regs.SPY_CMD, command, check=False)
+            if freeze_at is None:
+                items['freeze'] = env.apb.submit(True, regs.CTRL, env.ctrl_value(freeze=True),
+                                                 check=False)
+    env.cycle_hooks.append(hook)
+    await env.until(pop + command_at + 1)
+    await items['command']['done'].wait()
+    await items['freeze']['done'].wait()
+    env.cycle_hooks.remove(hook)
+
+    # the case is the one intended
+    item = items['command']
+    setup = item['setup']
+    last = max(x.t for x in model.spy_in_rows.values())
+    assert model.by_id[ident].t == pop, 'pop %d not at the predicted cycle' % pop
+    assert setup == pop + command_at, 'command setup %d, wanted %d' % (setup, pop + command_at)
+    if freeze_at is not None:
+        assert items['freeze']['cycle'] == pop + freeze_at
+    assert setup - last == offset, 'command %d cycles after the last recorded pop' % (setup - last)
+    expected = item['expected'][0]
+    assert expected is not None and bool(expected) == refused, 'model predicts %s' % expected
+
+    # outcome and effect
+    seen = bool(item['slverr'])
+    label = '%s command at p%+d, freeze %s, %d cycles after the last recorded pop' % (
+        ram, command_at, 'after it' if freeze_at is None else 'at p%+d' % freeze_at, offset)
+    if seen != bool(expected):
+        env.error('%s: pslverr %d, expected %d' % (label, seen, expected))
+    if not expected:
+        last_command = command
+    readback = await env.read(regs.SPY_CMD, check=False)
+    if last_command is not None and readback != last_command:
+        env.error('%s: SPY_CMD reads 0x%x, expected 0x%x' % (label, readback, last_command))
+    value = 0
+    buffer = []
+    for k in range(words):
+        buffer.append(await env.read(regs.SPY_BUF(k), check=False))
+        value |= (buffer[-1] or 0) << (32 * k)
+    if expected and buffer != pattern:
+        env.error('%s: row buffer changed' % label)
+    if not expected and ram == 'input':
+        crossing = model.spy_in_rows[row]
+        if input_row_fields(value) != (crossing.hits, crossing.ident, int(crossing.sync),
+                                       int(crossing.resync)):
+            env.error('%s: row %d does not hold the crossing of pop %d' % (label, row, crossing.t))
+    env.log.info('%s: pslverr %d' % (label, seen))
+    return pop, last_command
+
+
+@cocotb.test()
+async def test_spy_command_after_freeze(dut):
+    env = await bring_up(dut, 530, traffic_plan=light, round_trip=20, spread=4,
+                         bank={'mode': 0x10, 'latency': 200})
+    rng = random.Random(530)
+    pops = []
+    last_command = None
+    for case in SPY_COMMAND_CASES:
+        pop, last_command = await spy_command_case(env, rng, case, last_command)
+        pops.append(pop)
+
+    # every pop used is the cycle of its decision word minus L at the ports
+    await env.cycles(200 + 20)
+    leave = {x.t: cycle for cycle, _, x in env.words}
+    assert all(leave.get(pop) == pop + 200 for pop in pops)
+    env.assert_clean()
+
+
+# =============================================================================
 # DR-5 and DR-9 latency decreases
 # =============================================================================
 

@@ -51,11 +51,12 @@ class ApbDriver:
         self.queue.append(item)
         return item
 
-    def drive(self, dut):
+    def drive(self, dut, cycle=None):
         if self.phase == 'idle' and self.queue:
             self.current = self.queue.popleft()
             self.phase = 'setup'
             item = self.current
+            item['setup'] = cycle
             dut.psel.value = 1
             dut.penable.value = 0
             dut.pwrite.value = int(item['write'])
@@ -233,7 +234,7 @@ class Env:
                 dut.rep_data.value = rep_data
                 self._rep_driven = bool(rep_valid)
 
-            self.apb.drive(dut)
+            self.apb.drive(dut, cycle)
 
             await ReadOnly()
             self._sample(cycle, words if not in_reset else {}, rep_valid, rep_data, ready, in_reset)
@@ -285,7 +286,8 @@ class Env:
             if done['write'] and done['strb'] != 0xF:
                 slverr, rdata = True, None
             else:
-                slverr, rdata = model.apb_access(done['write'], done['addr'], done['data'])
+                slverr, rdata = model.apb_access(done['write'], done['addr'], done['data'],
+                                                 done['setup'])
             done['expected'] = (slverr, rdata)
             done['cycle'] = cycle
             if done['check']:
