@@ -227,6 +227,9 @@ below. DR-12 concerns the RAM mapping and is covered by synthesis.
                                                     second commit refused
    DR-4   test_dr4_spy_freeze                       spy mode, freeze, all output
                                                     rows and the last input rows
+   DR-4   test_spy_command_after_freeze             spy command writes at every
+                                                    offset around a freeze, PSLVERR
+                                                    inside the row-write window
    DR-5   test_dr5_dr9_latency_decrease             decreases of 5, 10 and 15
                                                     cycles, then 511 to 64
    DR-6   test_dr6_faults_around_marker,            drop, duplicate and flags at

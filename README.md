@@ -75,7 +75,7 @@ targets are the requirements' figures.
 | Worst slack at 2,500 ps, ideal clock, before repair | | −1,027 ps (pT table write fan-out), align −343 ps, regs −153 ps | `make synth` |
 | Cells, registers, area | | 479,334 cells, 99,651 registers, 84,013 um2 | `make synth` |
 | Decision ring and abort path at four slots | proved | proved unbounded (k-induction) | `make formal` |
-| Mutants killed of 30 | 30, at most two waived | see `dv/mutants/` and the known issues | `make mutants` |
+| Mutants killed of 30 | 30, at most two waived | 29 killed, 1 waived (M19, proved equivalent) | `make mutants`, `make formal` |
 
 ## Known issues
 
