@@ -15,11 +15,11 @@ SEED       ?= 1
 ROOT       := $(CURDIR)
 PYPATH     := $(ROOT)/dv/model:$(ROOT)/dv/tb:$(ROOT)/dv/unit
 
-.PHONY: all ci lint test elab formal test-model test-unit test-top synth mutants clean
+.PHONY: all ci lint test elab formal coverage test-model test-unit test-top synth mutants clean
 
 all: ci
 
-ci: lint test elab formal mutants
+ci: lint test elab formal mutants coverage
 
 # ============================================================================
 # Lint
@@ -114,3 +114,9 @@ formal:
 	@mkdir -p $(BUILD)/formal
 	sby -f --prefix $(BUILD)/formal/vmt_decision formal/vmt_decision.sby
 	sby -f --prefix $(BUILD)/formal/M19 formal/mutants/M19_equiv.sby
+
+# ============================================================================
+# Line and branch coverage under Verilator
+# ============================================================================
+coverage: $(BUILD)/sim/top.f
+	VMT_XINGS=2000 dv/coverage.sh $(BUILD)/sim/top.f

@@ -367,3 +367,26 @@ leaves the simulator's exit status at zero, while a failing concurrent
 assertion makes it non-zero without failing the cocotb test, so
 ``dv/check_results.py`` reads both the results file and the exit status. The
 target runs take ``VMT_XINGS`` crossings, 20,000 by default.
+
+8 Coverage
+==========
+
+``make coverage`` runs the unit benches and every top-level module unchanged
+under Verilator with line coverage and assertions on, the target module with
+2,000 crossings per test, and merges the results on the source lines of
+``rtl/``. No exclusion is applied. The measured figures are given below.
+
+.. table:: Coverage of rtl/ (make coverage)
+
+   ======  =======  ======  ========
+   Metric  Covered  Points  Coverage
+   ======  =======  ======  ========
+   line    463      483     95.9 %
+   branch  575      586     98.1 %
+   ======  =======  ======  ========
+
+Three of the uncovered points cannot be reached by construction: the default
+arm of the dispatcher's three-state machine, the spy's error arm for a word
+index that the register file never forwards, and one arm of a geometry select
+that is called only with constant arguments. The others are test gaps,
+mostly register reads and counter clears.

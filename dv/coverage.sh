@@ -1,0 +1,101 @@
+#!/usr/bin/env bash
+# =============================================================================
+# coverage.sh
+# Line and branch coverage of the RTL under Verilator
+# =============================================================================
+
+set -u
+root=$(cd "$(dirname "$0")/.." && pwd)
+top_list=$root/${1:-build/sim/top.f}
+out=$root/build/coverage
+seed=${SEED:-1}
+sim_makefile=$(cocotb-config --makefiles)/Makefile.sim
+tb_path=$root/dv/model:$root/dv/tb:$root/dv/unit
+export VMT_XINGS=${VMT_XINGS:-2000}
+export BUILD_ARGS=-j${JOBS:-8}
+
+# -----------------------------------------------------------------------------
+# cocotb on Verilator: run dir, file list, top, test module, python path, goal
+# -----------------------------------------------------------------------------
+# The signal name near is renamed for C++ once it is public, so the
+# SYMRSVDWORD warning is waived. The makefile ignores the simulator's exit
+# code, so the suffix keeps it in sim.rc as make test does.
+cocotb_verilator() {
+  mkdir -p "$1"
+  PYTHONPATH=$5 make -s -C "$1" -f "$sim_makefile" "$6" \
+    SIM=verilator TOPLEVEL_LANG=verilog SIM_BUILD="$out/obj/$3" \
+    COCOTB_TOPLEVEL="$3" COCOTB_TEST_MODULES="$4" COCOTB_RANDOM_SEED="$seed" \
+    COCOTB_HDL_TIMEUNIT=1ns COCOTB_HDL_TIMEPRECISION=1ps \
+    VERILOG_SOURCES="$(sed "s|^|$root/|" "$2" | tr '\n' ' ')" \
+    EXTRA_ARGS="--coverage-line --assert --x-assign unique --x-initial unique -Wno-SYMRSVDWORD" \
+    COCOTB_PLUSARGS="+verilator+rand+reset+2 +verilator+seed+$seed" \
+    SIM_CMD_SUFFIX='; echo $$? > sim.rc' > "$1/sim.log" 2>&1
+}
+
+rm -rf "$out/obj" "$out/unit" "$out/top" "$out/annotated"
+mkdir -p "$out/obj"
+start=$(date +%s)
+
+# -----------------------------------------------------------------------------
+# Unit benches and the top build
+# -----------------------------------------------------------------------------
+cocotb_verilator "$out/unit/ident" dv/unit/ident/files.f vmt_ident test_ident \
+  "$root/dv/unit/ident:$tb_path" sim &
+cocotb_verilator "$out/unit/track" dv/unit/track/files.f vmt_track_pool test_track_pool \
+  "$root/dv/unit/track:$tb_path" sim &
+cocotb_verilator "$out/unit/gather" dv/unit/gather/files.f vmt_gather test_gather \
+  "$root/dv/unit/gather:$tb_path" sim &
+cocotb_verilator "$out/obj/build_top" "$top_list" vmt_top none "$tb_path" "$out/obj/vmt_top/Vtop" \
+  || { echo "coverage: vmt_top build failed, see $out/obj/build_top/sim.log"; wait; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Top-level modules on the shared model
+# -----------------------------------------------------------------------------
+tests=$(cd "$root/dv/tb" && ls test_top_*.py | sed 's/\.py$//')
+for test in $tests; do
+  cocotb_verilator "$out/top/$test" "$top_list" vmt_top "$test" "$tb_path" sim &
+done
+wait
+echo "coverage: simulation took $(( $(date +%s) - start )) s"
+
+# -----------------------------------------------------------------------------
+# Merge and report
+# -----------------------------------------------------------------------------
+# Drop the instance and specialised page names from every point, so that a
+# source line counts once however many instances and benches reach it.
+cd "$out"
+sed -e "s/\x01page\x02[^\x01']*//" -e "s/\x01h\x02[^\x01']*//" unit/*/coverage.dat top/*/coverage.dat \
+  > points.dat
+verilator_coverage --write merged.dat points.dat
+grep -a -e '^#' -e "f.$root/rtl/" merged.dat > rtl.dat
+verilator_coverage --annotate annotated --annotate-all --annotate-min 1 rtl.dat > annotated.log
+verilator_coverage --write-info rtl.info rtl.dat
+verilator_coverage --report summary rtl.dat | tee summary.txt
+
+# Points by file
+awk -F"[\001\002']" '/^C/ {
+    for (i = 3; i < NF; i += 2) key[$i] = $(i + 1)
+    file = key["f"]; sub(".*/", "", file); kind = key["t"]
+    total[file, kind]++; covered[file, kind] += $NF > 0; files[file] = 1
+  }
+  END {
+    printf "%-28s %17s %17s\n", "file", "line", "branch"
+    for (file in files) {
+      printf "%-28s", file
+      for (k = 1; k <= 2; k++) {
+        kind = k == 1 ? "line" : "branch"
+        hit = covered[file, kind]; all = total[file, kind]
+        if (all) printf " %6.1f%% %4d/%-4d", 100 * hit / all, hit, all
+        else printf " %17s", "-"
+      }
+      printf "\n"
+    }
+  }' rtl.dat | (read -r head; echo "$head"; sort) | tee files.txt
+
+# Tests and the coverage floor
+python3 "$root/dv/check_results.py" --known "$root/dv/known_issues.txt" \
+  unit/{ident,track,gather}/results.xml $(for test in $tests; do echo top/$test/results.xml; done)
+tests_status=$?
+awk -v floor="${COVERAGE_MIN:-90}" '/^ *(line|branch) *:/ { if ($3 + 0 < floor) low = 1 }
+  END { exit low }' summary.txt || { echo "coverage: below ${COVERAGE_MIN:-90}% of rtl/ lines or branches"; exit 1; }
+exit $tests_status

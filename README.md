@@ -52,11 +52,13 @@ make ci
 ```
 
 It runs `lint` (Verilator -Wall, slang and Verible on the shipped RTL),
-`test` (unit and top-level cocotb tests on the simulator) and `elab`
-(structural checks for latches, loops, undriven and multiply driven nets).
-`make synth` synthesizes the whole design at the slow corner. `make mutants`
-runs the mutant table of `dv/mutants/`. The tools behind each target are
-listed in tools/README.rst.
+`test` (unit and top-level cocotb tests on the simulator), `elab` (structural
+checks for latches, loops, undriven and multiply driven nets), `formal`
+(SymbiYosys proofs), `mutants` (the deliberate test bugs of `dv/mutants/`,
+each applied to a copy of the RTL) and `coverage` (line and branch coverage
+with the same testbenches under Verilator). `make synth` synthesizes the whole
+design at the slow corner and is not part of CI. The tools behind each target
+are listed in tools/README.rst.
 
 ## Measured results
 
@@ -75,6 +77,8 @@ targets are the requirements' figures.
 | Worst slack at 2,500 ps, ideal clock, before repair | | −1,027 ps (pT table write fan-out), align −343 ps, regs −153 ps | `make synth` |
 | Cells, registers, area | | 479,334 cells, 99,651 registers, 84,013 um2 | `make synth` |
 | Decision ring and abort path at four slots | proved | proved unbounded (k-induction) | `make formal` |
+| Line coverage of rtl/ under Verilator, same testbenches | 90 % | 95.9 % (463 of 483), no exclusions | `make coverage` |
+| Branch coverage of rtl/ under Verilator, same testbenches | 90 % | 98.1 % (575 of 586), no exclusions | `make coverage` |
 | Mutants killed of 30 | 30, at most two waived | 29 killed, 1 waived (M19, proved equivalent) | `make mutants`, `make formal` |
 
 ## Known issues
@@ -86,4 +90,4 @@ targets are the requirements' figures.
 | Place and route, equivalence of the netlist and the gate-level test have not been run | `make pnr` is not built yet |
 | Slack before repair is negative | synthesis meets 2,500 ps only by its layout estimate; the pT write fan-out, the alignment pop decision across 56 lanes and the engine's M2-to-M1 stage are the deepest paths and are not yet pipelined further |
 | The neighbour configuration banks are flop arrays inside the evaluators rather than behind the RAM wrapper | each bank is 896 bits, read once per cycle and written only while idle |
-| Line and branch coverage is not measured in CI | the coverage target is not built yet |
+| Coverage gaps in the register file | ERR clear, IRQ_EN, HALF, LANE_ERR and NOT_READY reads, counter clears and saturation are not exercised at the top level (register file 85.4 % of lines) |
