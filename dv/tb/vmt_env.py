@@ -364,7 +364,7 @@ class Env:
         self.last_word = word
 
     # =========================================================================
-    # APB helpers
+    # APB access
     # =========================================================================
     async def write(self, addr, data, check=True):
         item = self.apb.submit(True, addr, data, check)

@@ -1,6 +1,6 @@
 # =============================================================================
 # vmt_bench.py
-# Clock, reset and checking helpers for unit testbenches
+# Clock, reset and checking routines for unit testbenches
 # =============================================================================
 
 import cocotb
