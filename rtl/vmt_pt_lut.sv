@@ -19,7 +19,7 @@ module vmt_pt_lut
     input logic [ENGINES-1:0]               eng_lut_bank,
     input logic [ENGINES-1:0][PT_IDX_W-1:0] eng_lut_index,
 
-    // register file writes, all copies of one bank at once
+    // register file writes, all copies of one bank at once, one cycle later
     input pt_wr_t regs_lut_wr,
 
     // entry of the lookup taken in the previous cycle, per copy
@@ -73,10 +73,29 @@ module vmt_pt_lut
       logic                   ram_write;
       logic                   ram_read;
       logic [WORD_ADDR_W-1:0] ram_addr;
+      logic [WORD_ADDR_W-1:0] write_addr;
+      logic [     WORD_W-1:0] write_data;
 
-      assign ram_write = regs_lut_wr.valid && (regs_lut_wr.bank == 1'(bank));
-      assign ram_read  = copy_valid && (copy_bank == 1'(bank));
-      assign ram_addr  = ram_write ? regs_lut_wr.addr : copy_index[PT_IDX_W-1:2];
+      // Every copy and bank registers its own write one cycle late, to keep
+      // the fanout of the register file flops off the macro pins. All copies
+      // write in the same cycle, so no lookup can see one entry in two states.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ram_write <= 1'b0;
+        end else begin
+          ram_write <= regs_lut_wr.valid && (regs_lut_wr.bank == 1'(bank));
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (regs_lut_wr.valid && (regs_lut_wr.bank == 1'(bank))) begin
+          write_addr <= regs_lut_wr.addr;
+          write_data <= regs_lut_wr.data;
+        end
+      end
+
+      assign ram_read = copy_valid && (copy_bank == 1'(bank));
+      assign ram_addr = ram_write ? write_addr : copy_index[PT_IDX_W-1:2];
 
       vmt_ram_sp #(
           .DEPTH(WORD_DEPTH),
@@ -88,7 +107,7 @@ module vmt_pt_lut
           .en   (ram_write || ram_read),
           .we   (ram_write),
           .addr (ram_addr),
-          .wdata(regs_lut_wr.data),
+          .wdata(write_data),
           .rdata(bank_rdata[bank])
       );
 

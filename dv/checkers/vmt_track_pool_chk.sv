@@ -73,10 +73,29 @@ module vmt_track_pool_chk
     assert property (@(posedge clk) disable iff (!rst_n) eng_lut_valid[2*copy+1] |-> phase);
   end
 
+  // The table takes a write one cycle after the port, so the written bank
+  // must not be looked up in either cycle.
+  logic write_valid_s1;
+  logic write_bank_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_s1 <= 1'b0;
+      write_bank_s1  <= 1'b0;
+    end else begin
+      write_valid_s1 <= regs_pool_pt_wr.valid;
+      write_bank_s1  <= regs_pool_pt_wr.bank;
+    end
+  end
+
   a_write_other_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_pool_pt_wr.valid |->
       ((eng_lut_valid & (regs_pool_pt_wr.bank ? eng_lut_bank : ~eng_lut_bank)) == '0));
+
+  a_staged_write_other_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid_s1 |-> ((eng_lut_valid & (write_bank_s1 ? eng_lut_bank : ~eng_lut_bank)) == '0));
 
   // ==========================================================================
   // Engine occupancy
