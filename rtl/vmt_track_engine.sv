@@ -44,17 +44,26 @@ module vmt_track_engine
   // ==========================================================================
   localparam int unsigned DX_W = 14;  // signed half-unit differences
   localparam int unsigned LIM_W = 10;  // field half-widths in half units
+  localparam int unsigned BOUND_W = LIM_W + 1;  // pad step less or plus a half-width
   localparam int unsigned COL_W = 4;
+  localparam int unsigned SUM_W = COL_W + 2;  // column sums 0 to 32
+  localparam int unsigned STEP9_W = 9;  // 9 (2c+1), c below 16
+  localparam int unsigned STEP7_W = 8;  // 7 (2c+1), c below 16
+  localparam int unsigned OFFSET_W = 8;  // M1-M2 offset field of the pT index
+  localparam int unsigned X_TOP_W = 2;  // M1 position bits in the pT index
+  localparam int unsigned FINE_W = REGION_W + 2;  // bits below a doubled M1 pad step
+  localparam int unsigned NEAR_SPAN = 1024;  // M1 window bases that can reach the field
   localparam int unsigned NUM_REF = 7;  // M1 x4, M2, M4, M5
   localparam int unsigned REF_M2 = 4;
   localparam int unsigned REF_M4 = 5;
   localparam int unsigned REF_M5 = 6;
   localparam int unsigned GEO_M3 = 5;
-  localparam int unsigned ISSUE_TO_LOOKUP = 5;
+  localparam int unsigned ISSUE_TO_LOOKUP = 6;
   localparam int unsigned NUM_SCALES = 1 << REGION_W;
+  localparam int unsigned NUM_CAND = 2 * NUM_M1_WIN;
 
   typedef logic signed [DX_W-1:0] dx_t;
-  typedef logic signed [LIM_W-1:0] near_t;  // an in-field M2 offset
+  typedef logic signed [BOUND_W-1:0] bound_t;
 
   // ==========================================================================
   // Functions
@@ -67,6 +76,11 @@ module vmt_track_engine
     dx_t limit_s;
     limit_s = dx_t'(limit);
     return (diff <= limit_s) && (diff >= -limit_s);
+  endfunction
+
+  // base + step - limit - 1 < 0 and base + step + limit >= 0
+  function automatic logic in_reach(input dx_t reach_high, input dx_t reach_low);
+    return reach_high[DX_W-1] && !reach_low[DX_W-1];
   endfunction
 
   // centre step (2c+1) * 2^shift
@@ -109,18 +123,6 @@ module vmt_track_engine
     return index;
   endfunction
 
-  function automatic near_t select16(input logic [PADS_SMALL-1:0] one_hot,
-                                     input near_t [PADS_SMALL-1:0] values);
-    near_t value;
-    value = '0;
-    for (int i = 0; i < PADS_SMALL; i++) begin
-      if (one_hot[i]) begin
-        value = value | values[i];
-      end
-    end
-    return value;
-  endfunction
-
   // ==========================================================================
   // Candidate registers
   // ==========================================================================
@@ -134,8 +136,6 @@ module vmt_track_engine
   logic [   PADS_SMALL-1:0]                 cand_m5_pads;
   logic [         ID_W-1:0]                 cand_id;
   logic                                     cand_lut_bank;
-  logic [              3:0][   FOI_X_W-1:0] cand_foi_x;
-  logic [              3:0][   FOI_Y_W-1:0] cand_foi_y;
 
   logic                                     abort_hit;
   logic                                     seed_issue;
@@ -175,8 +175,6 @@ module vmt_track_engine
       cand_m5_pads  <= pool_eng_cand.m5_pads;
       cand_id       <= pool_eng_cand.id;
       cand_lut_bank <= pool_eng_cand.lut_bank;
-      cand_foi_x    <= pool_eng_foi_x;
-      cand_foi_y    <= pool_eng_foi_y;
       for (int win = 0; win < NUM_M1_WIN; win++) begin
         cand_m1_pads[win] <= pool_eng_cand.m1_valid[win] ? pool_eng_cand.m1_pads[win] : '0;
       end
@@ -188,11 +186,9 @@ module vmt_track_engine
   // ==========================================================================
   // Field half-widths of the seed region
   // ==========================================================================
-  // The limits and the one-hot M1 regions are registered in the cycle after
-  // the load, ahead of the first seed's stage 2, to keep the shifters off the
-  // paths into the comparators.
-  logic                                  seed_region_load;
-  logic [  REGION_W-1:0]                 seed_region;
+  // The limits and the one-hot M1 regions are registered at the load, so the
+  // first seed can issue in the next cycle with the shifters off its paths.
+  logic [  REGION_W-1:0]                 load_region;
   logic [     LIM_W-1:0]                 m1_limit_x;  // doubled, against 2X - E
   logic [     LIM_W-1:0]                 m2_limit_x;
   logic [     LIM_W-1:0]                 m4_limit_x;
@@ -203,28 +199,79 @@ module vmt_track_engine
   logic [     LIM_W-1:0]                 m5_limit_y;
   logic [NUM_M1_WIN-1:0][NUM_SCALES-1:0] m1_scale;
 
+  assign load_region = pool_eng_cand.geo[GEO_M3].region;
+
+  always_ff @(posedge clk) begin
+    if (pool_eng_load) begin
+      m1_limit_x <= LIM_W'(pool_eng_foi_x[FOI_M1]) << (3'(load_region) + 3'd1);
+      m2_limit_x <= LIM_W'(pool_eng_foi_x[FOI_M2]) << load_region;
+      m4_limit_x <= LIM_W'(pool_eng_foi_x[FOI_M4]) << (3'(load_region) + 3'd1);
+      m5_limit_x <= LIM_W'(pool_eng_foi_x[FOI_M5]) << (3'(load_region) + 3'd1);
+      m1_limit_y <= LIM_W'(pool_eng_foi_y[FOI_M1]) << load_region;
+      m2_limit_y <= LIM_W'(pool_eng_foi_y[FOI_M2]) << load_region;
+      m4_limit_y <= LIM_W'(pool_eng_foi_y[FOI_M4]) << load_region;
+      m5_limit_y <= LIM_W'(pool_eng_foi_y[FOI_M5]) << load_region;
+      for (int win = 0; win < NUM_M1_WIN; win++) begin
+        m1_scale[win] <= NUM_SCALES'(1) << pool_eng_cand.geo[win].region;
+      end
+    end
+  end
+
+  // Field edges of the M2 and small-station columns and of the M2 rows, as
+  // step - limit - 1 and step + limit. Stage 2 then tests each edge with the
+  // sign of one sum against the seed base.
+  logic                    bounds_load;
+  logic   [  REGION_W-1:0] seed_region;
+  bound_t [PADS_SMALL-1:0] m2_bound_high;
+  bound_t [PADS_SMALL-1:0] m2_bound_low;
+  bound_t [           1:0] m2_row_high;
+  bound_t [           1:0] m2_row_low;
+  bound_t [           7:0] m4_bound_high;
+  bound_t [           7:0] m4_bound_low;
+  bound_t [           7:0] m5_bound_high;
+  bound_t [           7:0] m5_bound_low;
+
   assign seed_region = cand_geo[GEO_M3].region;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seed_region_load <= 1'b0;
+      bounds_load <= 1'b0;
     end else begin
-      seed_region_load <= pool_eng_load;
+      bounds_load <= pool_eng_load;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (seed_region_load) begin
-      m1_limit_x <= LIM_W'(cand_foi_x[FOI_M1]) << (3'(seed_region) + 3'd1);
-      m2_limit_x <= LIM_W'(cand_foi_x[FOI_M2]) << seed_region;
-      m4_limit_x <= LIM_W'(cand_foi_x[FOI_M4]) << (3'(seed_region) + 3'd1);
-      m5_limit_x <= LIM_W'(cand_foi_x[FOI_M5]) << (3'(seed_region) + 3'd1);
-      m1_limit_y <= LIM_W'(cand_foi_y[FOI_M1]) << seed_region;
-      m2_limit_y <= LIM_W'(cand_foi_y[FOI_M2]) << seed_region;
-      m4_limit_y <= LIM_W'(cand_foi_y[FOI_M4]) << seed_region;
-      m5_limit_y <= LIM_W'(cand_foi_y[FOI_M5]) << seed_region;
-      for (int win = 0; win < NUM_M1_WIN; win++) begin
-        m1_scale[win] <= NUM_SCALES'(1) << cand_geo[win].region;
+    if (bounds_load) begin
+      for (int col = 0; col < PADS_SMALL; col++) begin
+        m2_bound_high[col] <= bound_t'(pad_step(
+            col, 3'(cand_geo[REF_M2].region)
+        )) - bound_t'(m2_limit_x) - bound_t'(1);
+        m2_bound_low[col] <= bound_t'(pad_step(
+            col, 3'(cand_geo[REF_M2].region)
+        )) + bound_t'(m2_limit_x);
+      end
+      for (int row = 0; row < 2; row++) begin
+        m2_row_high[row] <= bound_t'(pad_step(
+            row, 3'(cand_geo[REF_M2].region)
+        )) - bound_t'(m2_limit_y) - bound_t'(1);
+        m2_row_low[row] <= bound_t'(pad_step(
+            row, 3'(cand_geo[REF_M2].region)
+        )) + bound_t'(m2_limit_y);
+      end
+      for (int col = 0; col < 8; col++) begin
+        m4_bound_high[col] <= bound_t'(pad_step(
+            col, 3'(cand_geo[geo_of_ref(REF_M4)].region) + 3'd1
+        )) - bound_t'(m4_limit_x) - bound_t'(1);
+        m4_bound_low[col] <= bound_t'(pad_step(
+            col, 3'(cand_geo[geo_of_ref(REF_M4)].region) + 3'd1
+        )) + bound_t'(m4_limit_x);
+        m5_bound_high[col] <= bound_t'(pad_step(
+            col, 3'(cand_geo[geo_of_ref(REF_M5)].region) + 3'd1
+        )) - bound_t'(m5_limit_x) - bound_t'(1);
+        m5_bound_low[col] <= bound_t'(pad_step(
+            col, 3'(cand_geo[geo_of_ref(REF_M5)].region) + 3'd1
+        )) + bound_t'(m5_limit_x);
       end
     end
   end
@@ -233,27 +280,37 @@ module vmt_track_engine
   // Stage 1: seed issue and offsets from the seed
   // ==========================================================================
   // Seeds issue on alternate cycles chosen so that each lookup lands in this
-  // engine's table slot five cycles later.
-  logic               issue_slot;
-  logic [  COL_W-1:0] seed_bit;
-  dx_t                seed_step_x;
-  dx_t                seed_step_y;
-  dx_t  [NUM_REF-1:0] ref_base_x;
-  dx_t  [NUM_REF-1:0] ref_base_y;
+  // engine's table slot six cycles later. The steps of the next seed are
+  // registered in the idle cycle between two issues, and at the load for the
+  // first seed, to keep the priority pick off the base adders.
+  logic                  issue_slot;
+  logic [PADS_SMALL-1:0] step_pads;
+  logic [  REGION_W-1:0] step_region;
+  logic [     COL_W-1:0] step_bit;
+  dx_t                   seed_step_x;
+  dx_t                   seed_step_y;
+  dx_t  [   NUM_REF-1:0] ref_base_x;
+  dx_t  [   NUM_REF-1:0] ref_base_y;
 
-  logic               valid_s2;
-  logic               last_s2;
-  dx_t  [NUM_REF-1:0] base_x_s2;
-  dx_t  [NUM_REF-1:0] base_y_s2;
+  logic                  valid_s2;
+  logic                  last_s2;
+  dx_t  [   NUM_REF-1:0] base_x_s2;
+  dx_t  [   NUM_REF-1:0] base_y_s2;
+
+  assign step_pads = pool_eng_load ? pool_eng_cand.m3_pads : seeds_left;
+  assign step_region = pool_eng_load ? load_region : cand_geo[GEO_M3].region;
+  assign step_bit = encode16(lowest16(step_pads));
+
+  always_ff @(posedge clk) begin
+    seed_step_x <= pad_step(
+        0, 3'(step_region) + 3'd1
+    ) + (dx_t'(step_bit[2:0]) <<< (3'(step_region) + 3'd2));
+    seed_step_y <= step_bit[3] ? (dx_t'(3) <<< step_region) : (dx_t'(1) <<< step_region);
+  end
 
   assign issue_slot = (pool_eng_phase ^ ISSUE_TO_LOOKUP[0]) == LOOKUP_PHASE;
   assign seed_issue = busy && (seeds_left != '0) && issue_slot;
-  assign seed_pick = lowest16(seeds_left);
-  assign seed_bit = encode16(seed_pick);
-  assign seed_step_x = pad_step(
-      0, 3'(seed_region) + 3'd1
-  ) + (dx_t'(seed_bit[2:0]) <<< (3'(seed_region) + 3'd2));
-  assign seed_step_y = seed_bit[3] ? (dx_t'(3) <<< seed_region) : (dx_t'(1) <<< seed_region);
+  assign seed_pick  = lowest16(seeds_left);
 
   // base = 2 o(sector) - P3, so a pad at step s sits at base + s from the seed
   for (genvar ref_index = 0; ref_index < NUM_REF; ref_index++) begin : g_base
@@ -284,40 +341,43 @@ module vmt_track_engine
   // ==========================================================================
   // Stage 2: M4, M5 and M2 fields, M1 rows
   // ==========================================================================
-  logic  [  REGION_W-1:0]      m2_region;
-  logic  [  REGION_W-1:0]      m4_region;
-  logic  [  REGION_W-1:0]      m5_region;
-  logic  [           1:0]      m4_row_ok;
-  logic  [           1:0]      m5_row_ok;
-  logic  [           1:0]      m2_row_ok;
-  logic  [           7:0]      m4_col_ok;
-  logic  [           7:0]      m5_col_ok;
-  dx_t   [PADS_SMALL-1:0]      m2_dx;
-  logic  [PADS_SMALL-1:0]      m2_left;
-  logic  [PADS_SMALL-1:0]      m2_right;
-  logic  [NUM_M1_WIN-1:0][1:0] m1_row_ok;
-  logic                        m4_found;
-  logic                        m5_found;
+  logic [  REGION_W-1:0]      m2_region;
+  logic [  REGION_W-1:0]      m4_region;
+  logic [  REGION_W-1:0]      m5_region;
+  logic [           1:0]      m4_row_ok;
+  logic [           1:0]      m5_row_ok;
+  logic [           1:0]      m2_row_ok;
+  logic [           7:0]      m4_col_ok;
+  logic [           7:0]      m5_col_ok;
+  dx_t                        m2_coarse;
+  logic [PADS_SMALL-1:0]      m2_left;
+  logic [PADS_SMALL-1:0]      m2_right;
+  logic [NUM_M1_WIN-1:0][1:0] m1_row_ok;
+  logic                       m4_found;
+  logic                       m5_found;
 
-  logic                        valid_s3;
-  logic                        last_s3;
-  logic                        outer_ok_s3;
-  near_t [PADS_SMALL-1:0]      m2_dx_s3;
-  logic  [PADS_SMALL-1:0]      m2_left_s3;
-  logic  [PADS_SMALL-1:0]      m2_right_s3;
-  logic  [NUM_M1_WIN-1:0][1:0] m1_row_ok_s3;
-  dx_t   [NUM_M1_WIN-1:0]      m1_pre_s3;
-  dx_t                         m2_pre7_s3;
-  logic  [  REGION_W-1:0]      m2_region_s3;
+  logic                       valid_s3;
+  logic                       last_s3;
+  logic                       outer_ok_s3;
+  logic [PADS_SMALL-1:0]      m2_left_s3;
+  logic [PADS_SMALL-1:0]      m2_right_s3;
+  dx_t                        m2_base_s3;
+  logic [NUM_M1_WIN-1:0][1:0] m1_row_ok_s3;
+  dx_t  [NUM_M1_WIN-1:0]      m1_pre_s3;
+  dx_t                        m2_pre7_s3;
 
   assign m2_region = cand_geo[REF_M2].region;
   assign m4_region = cand_geo[geo_of_ref(REF_M4)].region;
   assign m5_region = cand_geo[geo_of_ref(REF_M5)].region;
 
   for (genvar row = 0; row < 2; row++) begin : g_row
+    dx_t m2_reach_high;
+    dx_t m2_reach_low;
     assign m4_row_ok[row] = in_field(base_y_s2[REF_M4] + pad_step(row, 3'(m4_region)), m4_limit_y);
     assign m5_row_ok[row] = in_field(base_y_s2[REF_M5] + pad_step(row, 3'(m5_region)), m5_limit_y);
-    assign m2_row_ok[row] = in_field(base_y_s2[REF_M2] + pad_step(row, 3'(m2_region)), m2_limit_y);
+    assign m2_reach_high  = base_y_s2[REF_M2] + dx_t'(m2_row_high[row]);
+    assign m2_reach_low   = base_y_s2[REF_M2] + dx_t'(m2_row_low[row]);
+    assign m2_row_ok[row] = in_reach(m2_reach_high, m2_reach_low);
     for (genvar win = 0; win < NUM_M1_WIN; win++) begin : g_m1
       assign m1_row_ok[win][row] = in_field(
           base_y_s2[win] + pad_step(row, 3'(cand_geo[win].region)), m1_limit_y
@@ -326,12 +386,16 @@ module vmt_track_engine
   end
 
   for (genvar col = 0; col < 8; col++) begin : g_small_col
-    assign m4_col_ok[col] = in_field(
-        base_x_s2[REF_M4] + pad_step(col, 3'(m4_region) + 3'd1), m4_limit_x
-    );
-    assign m5_col_ok[col] = in_field(
-        base_x_s2[REF_M5] + pad_step(col, 3'(m5_region) + 3'd1), m5_limit_x
-    );
+    dx_t m4_reach_high;
+    dx_t m4_reach_low;
+    dx_t m5_reach_high;
+    dx_t m5_reach_low;
+    assign m4_reach_high  = base_x_s2[REF_M4] + dx_t'(m4_bound_high[col]);
+    assign m4_reach_low   = base_x_s2[REF_M4] + dx_t'(m4_bound_low[col]);
+    assign m5_reach_high  = base_x_s2[REF_M5] + dx_t'(m5_bound_high[col]);
+    assign m5_reach_low   = base_x_s2[REF_M5] + dx_t'(m5_bound_low[col]);
+    assign m4_col_ok[col] = in_reach(m4_reach_high, m4_reach_low);
+    assign m5_col_ok[col] = in_reach(m5_reach_high, m5_reach_low);
   end
 
   assign m4_found = |((cand_m4_pads[7:0] & m4_col_ok & {8{m4_row_ok[0]}})
@@ -339,15 +403,24 @@ module vmt_track_engine
   assign m5_found = |((cand_m5_pads[7:0] & m5_col_ok & {8{m5_row_ok[0]}})
                     | (cand_m5_pads[15:8] & m5_col_ok & {8{m5_row_ok[1]}}));
 
-  // M2 columns, left at or below the seed and right above it
+  // M2 columns, left at or below the seed and right above it. A column is at
+  // or below when (base - 1) + (2c+1) * 2^r2 < 0, which is the sign of the
+  // floored (base - 1) / 2^r2 plus 2c+1.
+  assign m2_coarse = (base_x_s2[REF_M2] - dx_t'(1)) >>> m2_region;
+
   for (genvar col = 0; col < PADS_SMALL; col++) begin : g_m2_col
+    dx_t  reach_high;
+    dx_t  reach_low;
+    dx_t  below;
     logic hit;
-    assign m2_dx[col] = base_x_s2[REF_M2] + pad_step(col, 3'(m2_region));
-    assign hit = in_field(
-        m2_dx[col], m2_limit_x
+    assign reach_high = base_x_s2[REF_M2] + dx_t'(m2_bound_high[col]);
+    assign reach_low = base_x_s2[REF_M2] + dx_t'(m2_bound_low[col]);
+    assign below = m2_coarse + dx_t'(2 * col + 1);
+    assign hit = in_reach(
+        reach_high, reach_low
     ) && ((cand_m2_pads[col] && m2_row_ok[0]) || (cand_m2_pads[16+col] && m2_row_ok[1]));
-    assign m2_left[col] = hit && (m2_dx[col] <= 0);
-    assign m2_right[col] = hit && (m2_dx[col] > 0);
+    assign m2_left[col] = hit && below[DX_W-1];
+    assign m2_right[col] = hit && !below[DX_W-1];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -362,16 +435,12 @@ module vmt_track_engine
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      outer_ok_s3 <= m4_found && m5_found;
-      // only in-field offsets are ever selected, and those fit LIM_W bits
-      for (int col = 0; col < PADS_SMALL; col++) begin
-        m2_dx_s3[col] <= near_t'(m2_dx[col]);
-      end
+      outer_ok_s3  <= m4_found && m5_found;
       m2_left_s3   <= m2_left;
       m2_right_s3  <= m2_right;
+      m2_base_s3   <= base_x_s2[REF_M2];
       m1_row_ok_s3 <= m1_row_ok;
       m2_pre7_s3   <= (base_x_s2[REF_M2] <<< 3) - base_x_s2[REF_M2];
-      m2_region_s3 <= m2_region;
       for (int win = 0; win < NUM_M1_WIN; win++) begin
         m1_pre_s3[win] <= (base_x_s2[win] <<< 1) - (base_x_s2[REF_M2] <<< 3) - base_x_s2[REF_M2];
       end
@@ -379,70 +448,47 @@ module vmt_track_engine
   end
 
   // ==========================================================================
-  // Stage 3: closest M2 hit and M1 extrapolation
+  // Stage 3: closest M2 column
   // ==========================================================================
-  // Both nearest M2 candidates are carried through the extrapolation and the
-  // choice is made last, to keep the 32-way minimum inside one cycle.
-  logic [PADS_SMALL-1:0]      m2_pick_left;
-  logic [PADS_SMALL-1:0]      m2_pick_right;
-  dx_t                        m2_dx_left;
-  dx_t                        m2_dx_right;
+  // The left column cl is nearer than the right column cr, or as near, when
+  // cl + cr + 1 >= -(base >>> r2). The threshold is clamped to 0..32.
+  dx_t                        m2_base_scaled;
+  logic [     SUM_W-1:0]      m2_threshold;
+  logic [     COL_W-1:0]      m2_column_left;
+  logic [     COL_W-1:0]      m2_column_right;
+  logic [     SUM_W-1:0]      m2_column_sum;
   logic                       m2_has_left;
   logic                       m2_has_right;
   logic                       m2_take_left;
-  dx_t                        m2_sum;
-  logic [           8:0]      m2_step9_left;
-  logic [           8:0]      m2_step9_right;
-  logic [           7:0]      m2_step7_left;
-  logic [           7:0]      m2_step7_right;
-  logic [           7:0]      m2_step7;
-  dx_t  [NUM_M1_WIN-1:0]      m1_ext_left;
-  dx_t  [NUM_M1_WIN-1:0]      m1_ext_right;
 
   logic                       valid_s4;
   logic                       last_s4;
   logic                       outer_ok_s4;
-  dx_t  [NUM_M1_WIN-1:0]      m1_ext_s4;
-  dx_t                        m2_dx7_s4;
+  logic [     COL_W-1:0]      m2_column_s4;
+  dx_t  [NUM_M1_WIN-1:0]      m1_pre_s4;
+  dx_t  [NUM_M1_WIN-1:0]      m1_pre_high_s4;
+  dx_t  [NUM_M1_WIN-1:0]      m1_pre_low_s4;
+  dx_t                        m2_pre7_s4;
   logic [NUM_M1_WIN-1:0][1:0] m1_row_ok_s4;
 
-  assign m2_pick_left = highest16(m2_left_s3);
-  assign m2_pick_right = lowest16(m2_right_s3);
-  assign m2_dx_left = dx_t'(select16(m2_pick_left, m2_dx_s3));
-  assign m2_dx_right = dx_t'(select16(m2_pick_right, m2_dx_s3));
-  assign m2_has_left = |m2_left_s3;
-  assign m2_has_right = |m2_right_s3;
-  assign m2_sum = m2_dx_left + m2_dx_right;
-  assign m2_take_left = m2_has_left && (!m2_has_right || !m2_sum[DX_W-1]);
+  assign m2_base_scaled = m2_base_s3 >>> m2_region;
 
-  // 9 and 7 times the pad step (2c+1) of the picked columns, before the shift
   always_comb begin
-    m2_step9_left  = '0;
-    m2_step9_right = '0;
-    m2_step7_left  = '0;
-    m2_step7_right = '0;
-    for (int col = 0; col < PADS_SMALL; col++) begin
-      if (m2_pick_left[col]) begin
-        m2_step9_left = m2_step9_left | 9'(9 * (2 * col + 1));
-        m2_step7_left = m2_step7_left | 8'(7 * (2 * col + 1));
-      end
-      if (m2_pick_right[col]) begin
-        m2_step9_right = m2_step9_right | 9'(9 * (2 * col + 1));
-        m2_step7_right = m2_step7_right | 8'(7 * (2 * col + 1));
-      end
+    if (!m2_base_scaled[DX_W-1]) begin
+      m2_threshold = '0;
+    end else if (m2_base_scaled < -dx_t'(2 ** (SUM_W - 1))) begin
+      m2_threshold = SUM_W'(2 ** (SUM_W - 1));
+    end else begin
+      m2_threshold = SUM_W'(-m2_base_scaled);
     end
   end
 
-  assign m2_step7 = m2_take_left ? m2_step7_left : m2_step7_right;
-
-  // 2X - E = 2(X - X3) - 9(X2 - X3) for an M1 pad at X, with the M2 offset
-  // split into its base, taken in stage 2, and its column step. The sums wrap
-  // on DX_W bits, which is exact because an in-field M2 hit keeps the result
-  // inside that range.
-  for (genvar win = 0; win < NUM_M1_WIN; win++) begin : g_ext
-    assign m1_ext_left[win]  = m1_pre_s3[win] - (dx_t'(m2_step9_left) <<< m2_region_s3);
-    assign m1_ext_right[win] = m1_pre_s3[win] - (dx_t'(m2_step9_right) <<< m2_region_s3);
-  end
+  assign m2_column_left = encode16(highest16(m2_left_s3));
+  assign m2_column_right = encode16(lowest16(m2_right_s3));
+  assign m2_column_sum = SUM_W'(m2_column_left) + SUM_W'(m2_column_right) + SUM_W'(1);
+  assign m2_has_left = |m2_left_s3;
+  assign m2_has_right = |m2_right_s3;
+  assign m2_take_left = m2_has_left && (!m2_has_right || (m2_column_sum >= m2_threshold));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -454,58 +500,59 @@ module vmt_track_engine
     end
   end
 
+  // The M1 field edges are folded into the extrapolation base here, so the
+  // search tests each edge with one sign.
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      outer_ok_s4 <= outer_ok_s3 && (m2_has_left || m2_has_right);
-      m1_ext_s4 <= m2_take_left ? m1_ext_left : m1_ext_right;
-      m2_dx7_s4    <= m2_pre7_s3 + (dx_t'(m2_step7) <<< m2_region_s3);
+      outer_ok_s4  <= outer_ok_s3 && (m2_has_left || m2_has_right);
+      m2_column_s4 <= m2_take_left ? m2_column_left : m2_column_right;
+      m2_pre7_s4   <= m2_pre7_s3;
       m1_row_ok_s4 <= m1_row_ok_s3;
+      for (int win = 0; win < NUM_M1_WIN; win++) begin
+        m1_pre_s4[win]      <= m1_pre_s3[win];
+        m1_pre_high_s4[win] <= m1_pre_s3[win] - dx_t'(m1_limit_x) - dx_t'(1);
+        m1_pre_low_s4[win]  <= m1_pre_s3[win] + dx_t'(m1_limit_x);
+      end
     end
   end
 
   // ==========================================================================
-  // Stages 4 and 5: nearest M1 hit and pT index
+  // Stage 4: M1 extrapolation
   // ==========================================================================
-  logic                  valid_s5;
-  logic                  last_s5;
-  logic                  outer_ok_s5;
-  dx_t                   m2_dx7_s5;
-  logic                  m1_found;
-  logic [NUM_M1_WIN-1:0] m1_window;
-  logic [     COL_W-1:0] m1_column;
-  dx_t                   m1_diff;
-  logic [  REGION_W-1:0] m1_hit_region;
-  logic [  ORIGIN_W-1:0] m1_hit_ox;
-  dx_t                   offset_x2;
-  logic [           7:0] offset;
-  // only the two top bits of the M1 position enter the index
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [     POS_W-1:0] m1_hit_x;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [  PT_IDX_W-1:0] pt_index;
+  logic [   STEP9_W-1:0]             m2_step9;
+  logic [   STEP7_W-1:0]             m2_step7;
+  dx_t                               m2_step9_scaled;
+  dx_t                               m2_step7_scaled;
+  dx_t  [NUM_M1_WIN-1:0]             m1_ext;
+  dx_t  [NUM_M1_WIN-1:0]             m1_ext_high;
+  dx_t  [NUM_M1_WIN-1:0]             m1_ext_low;
 
-  logic                  valid_s6;
-  logic                  last_s6;
-  logic                  track_s6;
-  logic [  PT_IDX_W-1:0] index_s6;
+  logic                              valid_s5;
+  logic                              last_s5;
+  logic                              outer_ok_s5;
+  logic [NUM_M1_WIN-1:0]             m1_near_s5;
+  dx_t  [NUM_M1_WIN-1:0]             m1_base_s5;
+  logic [NUM_M1_WIN-1:0][FINE_W-1:0] m1_fine_s5;
+  dx_t  [NUM_M1_WIN-1:0]             m1_high_s5;
+  dx_t  [NUM_M1_WIN-1:0]             m1_low_s5;
+  dx_t                               m2_dx7_s5;
+  logic [NUM_M1_WIN-1:0][       1:0] m1_row_ok_s5;
 
-  vmt_track_m1_search #(
-      .NUM_SCALES(NUM_SCALES),
-      .DX_W      (DX_W),
-      .LIM_W     (LIM_W)
-  ) u_m1_search (
-      .clk          (clk),
-      .eng_m1_valid (valid_s4),
-      .eng_m1_base  (m1_ext_s4),
-      .eng_m1_scale (m1_scale),
-      .eng_m1_pads  (cand_m1_pads),
-      .eng_m1_row_ok(m1_row_ok_s4),
-      .eng_m1_limit (m1_limit_x),
-      .m1_eng_found (m1_found),
-      .m1_eng_window(m1_window),
-      .m1_eng_column(m1_column),
-      .m1_eng_diff  (m1_diff)
-  );
+  // 9 and 7 times the pad step (2c+1) of the M2 column, before the shift
+  assign m2_step9 = STEP9_W'(9 * (2 * m2_column_s4 + 1));
+  assign m2_step7 = STEP7_W'(7 * (2 * m2_column_s4 + 1));
+  assign m2_step9_scaled = dx_t'(m2_step9) <<< cand_geo[REF_M2].region;
+  assign m2_step7_scaled = dx_t'(m2_step7) <<< cand_geo[REF_M2].region;
+
+  // 2X - E = 2(X - X3) - 9(X2 - X3) for an M1 pad at X, with the M2 offset
+  // split into its base, taken in stage 2, and its column step. The sums wrap
+  // on DX_W bits, which is exact because an in-field M2 hit keeps the result
+  // inside that range.
+  for (genvar win = 0; win < NUM_M1_WIN; win++) begin : g_ext
+    assign m1_ext[win] = m1_pre_s4[win] - m2_step9_scaled;
+    assign m1_ext_high[win] = m1_pre_high_s4[win] - m2_step9_scaled;
+    assign m1_ext_low[win] = m1_pre_low_s4[win] - m2_step9_scaled;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -517,58 +564,109 @@ module vmt_track_engine
     end
   end
 
+  // A pad step lies between 2 and 496 and a field half-width below 512, so
+  // only a window base from -1024 to 511 can reach the field. The search
+  // takes the bases floored by 2^(r+1) of each window.
   always_ff @(posedge clk) begin
     if (valid_s4) begin
-      outer_ok_s5 <= outer_ok_s4;
-      m2_dx7_s5   <= m2_dx7_s4;
-    end
-  end
-
-  always_comb begin
-    m1_hit_region = '0;
-    m1_hit_ox     = '0;
-    for (int win = 0; win < NUM_M1_WIN; win++) begin
-      if (m1_window[win]) begin
-        m1_hit_region = m1_hit_region | cand_geo[win].region;
-        m1_hit_ox     = m1_hit_ox | cand_geo[win].ox;
+      outer_ok_s5  <= outer_ok_s4;
+      m2_dx7_s5    <= m2_pre7_s4 + m2_step7_scaled;
+      m1_row_ok_s5 <= m1_row_ok_s4;
+      for (int win = 0; win < NUM_M1_WIN; win++) begin
+        m1_near_s5[win] <= (m1_ext[win] >= -dx_t'(NEAR_SPAN)) && (m1_ext[win] < dx_t'(NEAR_SPAN / 2));
+        m1_base_s5[win] <= m1_ext[win] >>> (3'(cand_geo[win].region) + 3'd1);
+        m1_fine_s5[win] <= FINE_W'(m1_ext[win]) & FINE_W'((5'd2 << cand_geo[win].region) - 5'd1);
+        m1_high_s5[win] <= m1_ext_high[win] >>> (3'(cand_geo[win].region) + 3'd1);
+        m1_low_s5[win] <= m1_ext_low[win] >>> (3'(cand_geo[win].region) + 3'd1);
       end
     end
   end
 
-  // off = floor((X1 - X2) / 2^(r3+1)) = (2X1 - E + 7(X2 - X3)) >> (r3+2)
-  assign offset_x2 = m1_diff + m2_dx7_s5;
-  assign offset = 8'(offset_x2 >>> (3'(seed_region) + 3'd2));
-  assign m1_hit_x = (POS_W'(m1_hit_ox) << 1) + POS_W'(pad_step(32'(m1_column), 3'(m1_hit_region)));
-  assign pt_index = {m1_hit_region, m1_hit_x[POS_W-1-:2], offset};
+  // ==========================================================================
+  // Stages 5 and 6: nearest M1 hit and pT index
+  // ==========================================================================
+  logic                              valid_s6;
+  logic                              last_s6;
+  logic                              outer_ok_s6;
+  dx_t                               m2_dx7_s6;
+  logic                              m1_found;
+  logic [NUM_CAND-1:0]               m1_winner;
+  logic [NUM_CAND-1:0][   COL_W-1:0] m1_column;
+  dx_t  [NUM_CAND-1:0]               m1_diff;
+  logic [NUM_CAND-1:0][PT_IDX_W-1:0] cand_index;
+  logic [PT_IDX_W-1:0]               pt_index;
+
+  logic                              valid_s7;
+  logic                              last_s7;
+  logic                              track_s7;
+  logic [PT_IDX_W-1:0]               index_s7;
+
+  vmt_track_m1_search #(
+      .NUM_SCALES(NUM_SCALES),
+      .DX_W      (DX_W),
+      .LIM_W     (LIM_W)
+  ) u_m1_search (
+      .clk          (clk),
+      .eng_m1_valid (valid_s5),
+      .eng_m1_near  (m1_near_s5),
+      .eng_m1_base  (m1_base_s5),
+      .eng_m1_fine  (m1_fine_s5),
+      .eng_m1_high  (m1_high_s5),
+      .eng_m1_low   (m1_low_s5),
+      .eng_m1_scale (m1_scale),
+      .eng_m1_pads  (cand_m1_pads),
+      .eng_m1_row_ok(m1_row_ok_s5),
+      .m1_eng_found (m1_found),
+      .m1_eng_winner(m1_winner),
+      .m1_eng_column(m1_column),
+      .m1_eng_diff  (m1_diff)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s6 <= 1'b0;
       last_s6  <= 1'b0;
-      track_s6 <= 1'b0;
     end else begin
       valid_s6 <= valid_s5 && !abort_hit;
       last_s6  <= last_s5;
-      track_s6 <= outer_ok_s5 && m1_found;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s5) begin
-      index_s6 <= pt_index;
+      outer_ok_s6 <= outer_ok_s5;
+      m2_dx7_s6   <= m2_dx7_s5;
     end
   end
 
-  // ==========================================================================
-  // Stage 6: pT lookup in this engine's slot
-  // ==========================================================================
-  logic valid_s7;
-  logic last_s7;
-  logic track_s7;
+  // Every one of the eight nearest hits forms its index while the winner is
+  // chosen, to keep the offset adder out of the selection.
+  // off = floor((X1 - X2) / 2^(r3+1)) = (2X1 - E + 7(X2 - X3)) >> (r3+2)
+  for (genvar cand = 0; cand < NUM_CAND; cand++) begin : g_index
+    localparam int unsigned WIN = cand / 2;
+    dx_t                 offset_x2;
+    logic [OFFSET_W-1:0] offset;
+    // only the two top bits of the M1 position enter the index
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [   POS_W-1:0] hit_x;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  assign eng_lut_valid = valid_s6 && track_s6;
-  assign eng_lut_bank  = cand_lut_bank;
-  assign eng_lut_index = index_s6;
+    assign offset_x2 = m1_diff[cand] + m2_dx7_s6;
+    assign offset = OFFSET_W'(offset_x2 >>> (3'(seed_region) + 3'd2));
+    assign hit_x = (POS_W'(cand_geo[WIN].ox) << 1) + POS_W'(pad_step(
+        32'(m1_column[cand]), 3'(cand_geo[WIN].region)
+    ));
+    assign cand_index[cand] = {cand_geo[WIN].region, hit_x[POS_W-1-:X_TOP_W], offset};
+  end
+
+  always_comb begin
+    pt_index = '0;
+    for (int cand = 0; cand < NUM_CAND; cand++) begin
+      if (m1_winner[cand]) begin
+        pt_index = pt_index | cand_index[cand];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -578,12 +676,41 @@ module vmt_track_engine
     end else begin
       valid_s7 <= valid_s6 && !abort_hit;
       last_s7  <= last_s6;
-      track_s7 <= track_s6;
+      track_s7 <= outer_ok_s6 && m1_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s6) begin
+      index_s7 <= pt_index;
     end
   end
 
   // ==========================================================================
-  // Stage 7: top two and result
+  // Stage 7: pT lookup in this engine's slot
+  // ==========================================================================
+  logic valid_s8;
+  logic last_s8;
+  logic track_s8;
+
+  assign eng_lut_valid = valid_s7 && track_s7;
+  assign eng_lut_bank  = cand_lut_bank;
+  assign eng_lut_index = index_s7;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s8 <= 1'b0;
+      last_s8  <= 1'b0;
+      track_s8 <= 1'b0;
+    end else begin
+      valid_s8 <= valid_s7 && !abort_hit;
+      last_s8  <= last_s7;
+      track_s8 <= track_s7;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 8: top two and result
   // ==========================================================================
   // The last seed's merge goes straight to the pool arbiter, so a granted
   // result leaves one cycle after its last table read.
@@ -595,8 +722,8 @@ module vmt_track_engine
   logic [TRACKS_W-1:0] next_count;
   logic                merge;
 
-  assign merge = valid_s7 && track_s7;
-  assign result_last = valid_s7 && last_s7;
+  assign merge = valid_s8 && track_s8;
+  assign result_last = valid_s8 && last_s8;
 
   always_comb begin
     next_first  = top_first;

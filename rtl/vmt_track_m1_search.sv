@@ -12,23 +12,30 @@ module vmt_track_m1_search
 ) (
     input logic clk,
 
-    // seed in stage 4, per window 2X - E less the pad step (2c+1) * 2^(r+1)
+    // Per window, 2X - E less the pad step (2c+1) * 2^(r+1) is split into a
+    // coarse part, floored by 2^(r+1), and the fine bits below it. The field
+    // edges, that base less the half-width and one and plus the half-width,
+    // come in coarse form only.
     input logic                                  eng_m1_valid,
+    input logic [NUM_M1_WIN-1:0]                 eng_m1_near,
     input logic [NUM_M1_WIN-1:0][      DX_W-1:0] eng_m1_base,
-    input logic [NUM_M1_WIN-1:0][NUM_SCALES-1:0] eng_m1_scale,   // one-hot region
+    input logic [NUM_M1_WIN-1:0][           3:0] eng_m1_fine,
+    input logic [NUM_M1_WIN-1:0][      DX_W-1:0] eng_m1_high,
+    input logic [NUM_M1_WIN-1:0][      DX_W-1:0] eng_m1_low,
+    input logic [NUM_M1_WIN-1:0][NUM_SCALES-1:0] eng_m1_scale,  // one-hot region
     input logic [NUM_M1_WIN-1:0][PADS_LARGE-1:0] eng_m1_pads,
     input logic [NUM_M1_WIN-1:0][           1:0] eng_m1_row_ok,
-    input logic [     LIM_W-1:0]                 eng_m1_limit,
 
-    // nearest hit in stage 5
-    output logic                         m1_eng_found,
-    output logic        [NUM_M1_WIN-1:0] m1_eng_window,
-    output logic        [           3:0] m1_eng_column,
-    output logic signed [      DX_W-1:0] m1_eng_diff
+    // nearest hit per window and side one cycle later, and the winner
+    output logic                                     m1_eng_found,
+    output logic        [2*NUM_M1_WIN-1:0]           m1_eng_winner,
+    output logic        [2*NUM_M1_WIN-1:0][     3:0] m1_eng_column,
+    output logic signed [2*NUM_M1_WIN-1:0][DX_W-1:0] m1_eng_diff
 );
 
   localparam int unsigned MAG_W = LIM_W;
   localparam int unsigned NEAR_W = LIM_W + 1;  // 2X - E of a window within reach
+  localparam int unsigned EDGE_W = NEAR_W + 1;  // the same against a field edge
   localparam int unsigned COL_W = 4;
   localparam int unsigned COLS = PADS_LARGE / 2;
   localparam int unsigned NUM_CAND = 2 * NUM_M1_WIN;  // left and right per window
@@ -36,6 +43,7 @@ module vmt_track_m1_search
 
   typedef logic signed [DX_W-1:0] dx_t;
   typedef logic signed [NEAR_W-1:0] near_t;
+  typedef logic signed [EDGE_W-1:0] edge_t;
 
   // ==========================================================================
   // Functions
@@ -87,125 +95,114 @@ module vmt_track_m1_search
     return value;
   endfunction
 
-  // doubled pad step (2c+1) * 2^(r+1), an OR of constants under a one-hot r
-  function automatic near_t scaled_step(input logic [4:0] step, input logic [NUM_SCALES-1:0] scale);
-    near_t value;
-    value = '0;
+  // value * 2^(r+1) under a one-hot r
+  function automatic logic [MAG_W-1:0] scale_up(input logic [MAG_W-1:0] value,
+                                                input logic [NUM_SCALES-1:0] scale);
+    logic [MAG_W-1:0] result;
+    result = '0;
     for (int region = 0; region < NUM_SCALES; region++) begin
       if (scale[region]) begin
-        value = value | (near_t'(step) <<< (region + 1));
+        result = result | (value << (region + 1));
       end
     end
-    return value;
+    return result;
   endfunction
 
   // ==========================================================================
-  // Stage 4: nearest hit per window and side
+  // Stage 5: nearest hit per window and side
   // ==========================================================================
   // Left pads have 2X < E and right pads 2X >= E. A left pad keeps ~(2X - E),
   // which is its distance minus one, and gets a low key bit of one. Its key is
   // then twice the distance minus one against twice the distance on the right,
   // so a tie goes to the smaller X without a subtractor.
   //
-  // A pad step lies between 2 and 496 and a field half-width below 512, so
-  // only a window base from -1024 to 511 can reach the field. The sums are
-  // then taken on NEAR_W bits to keep the carry chain short.
-  logic  [NUM_M1_WIN-1:0]            near;
-  near_t [NUM_M1_WIN-1:0][ COLS-1:0] diff;
+  // The pad step is (2c+1) * 2^(r+1), so the side and both field edges are the
+  // signs of coarse sums with the constant 2c+1, and the distance is scaled up
+  // after the pick. Only a window that the engine marks near can reach the
+  // field, and its coarse sums fit NEAR_W and EDGE_W bits.
+  near_t [NUM_M1_WIN-1:0][ COLS-1:0] coarse;
   logic  [NUM_M1_WIN-1:0][ COLS-1:0] left;
   logic  [NUM_M1_WIN-1:0][ COLS-1:0] right;
   logic  [NUM_M1_WIN-1:0][ COLS-1:0] upper;
   logic  [NUM_M1_WIN-1:0][ COLS-1:0] pick_left;
   logic  [NUM_M1_WIN-1:0][ COLS-1:0] pick_right;
+  logic  [NUM_M1_WIN-1:0][MAG_W-1:0] dist_left;
+  logic  [NUM_M1_WIN-1:0][MAG_W-1:0] dist_right;
 
-  logic  [  NUM_CAND-1:0]            has_s5;
-  logic  [  NUM_CAND-1:0][MAG_W-1:0] mag_s5;
-  logic  [  NUM_CAND-1:0][COL_W-1:0] column_s5;
-  logic  [  NUM_CAND-1:0]            upper_s5;
+  logic  [  NUM_CAND-1:0]            has_s6;
+  logic  [  NUM_CAND-1:0][MAG_W-1:0] mag_s6;
+  logic  [  NUM_CAND-1:0][COL_W-1:0] column_s6;
+  logic  [  NUM_CAND-1:0]            upper_s6;
 
   for (genvar win = 0; win < NUM_M1_WIN; win++) begin : g_win
-    assign near[win] = (eng_m1_base[win][DX_W-1:NEAR_W-1] == '1)
-                     || (eng_m1_base[win][DX_W-1:NEAR_W-2] == '0);
     for (genvar col = 0; col < COLS; col++) begin : g_col
-      localparam logic [4:0] STEP = 5'(2 * col + 1);
-      near_t limit;
+      localparam int unsigned STEP = 2 * col + 1;
+      edge_t high;
+      edge_t low;
       logic  lower_hit;
       logic  upper_hit;
       logic  hit;
 
-      assign diff[win][col] = near_t'(eng_m1_base[win][NEAR_W-1:0]) + scaled_step(
-          STEP, eng_m1_scale[win]
-      );
-      assign limit = near_t'(eng_m1_limit);
+      assign coarse[win][col] = near_t'(eng_m1_base[win][NEAR_W-1:0]) + near_t'(STEP);
+      assign high = edge_t'(eng_m1_high[win][EDGE_W-1:0]) + edge_t'(STEP);
+      assign low = edge_t'(eng_m1_low[win][EDGE_W-1:0]) + edge_t'(STEP);
       assign lower_hit = eng_m1_pads[win][col] && eng_m1_row_ok[win][0];
       assign upper_hit = eng_m1_pads[win][COLS+col] && eng_m1_row_ok[win][1];
-      assign hit = near[win] && (diff[win][col] <= limit) && (diff[win][col] >= -limit)
-                 && (lower_hit || upper_hit);
+      assign hit = eng_m1_near[win] && high[EDGE_W-1] && !low[EDGE_W-1] && (lower_hit || upper_hit);
       assign upper[win][col] = !lower_hit;
-      assign left[win][col] = hit && diff[win][col][NEAR_W-1];
-      assign right[win][col] = hit && !diff[win][col][NEAR_W-1];
+      assign left[win][col] = hit && coarse[win][col][NEAR_W-1];
+      assign right[win][col] = hit && !coarse[win][col][NEAR_W-1];
     end
-    assign pick_left[win]  = highest(left[win]);
+    assign pick_left[win] = highest(left[win]);
     assign pick_right[win] = lowest(right[win]);
+    assign dist_left[win] = ~(scale_up(
+        select(pick_left[win], coarse[win]), eng_m1_scale[win]
+    ) | MAG_W'(eng_m1_fine[win]));
+    assign dist_right[win] = scale_up(
+        select(pick_right[win], coarse[win]), eng_m1_scale[win]
+    ) | MAG_W'(eng_m1_fine[win]);
   end
 
   always_ff @(posedge clk) begin
     if (eng_m1_valid) begin
       for (int win = 0; win < NUM_M1_WIN; win++) begin
-        has_s5[2*win]      <= |left[win];
-        mag_s5[2*win]      <= ~select(pick_left[win], diff[win]);
-        column_s5[2*win]   <= encode(pick_left[win]);
-        upper_s5[2*win]    <= |(pick_left[win] & upper[win]);
-        has_s5[2*win+1]    <= |right[win];
-        mag_s5[2*win+1]    <= select(pick_right[win], diff[win]);
-        column_s5[2*win+1] <= encode(pick_right[win]);
-        upper_s5[2*win+1]  <= |(pick_right[win] & upper[win]);
+        has_s6[2*win]      <= |left[win];
+        mag_s6[2*win]      <= dist_left[win];
+        column_s6[2*win]   <= encode(pick_left[win]);
+        upper_s6[2*win]    <= |(pick_left[win] & upper[win]);
+        has_s6[2*win+1]    <= |right[win];
+        mag_s6[2*win+1]    <= dist_right[win];
+        column_s6[2*win+1] <= encode(pick_right[win]);
+        upper_s6[2*win+1]  <= |(pick_right[win] & upper[win]);
       end
     end
   end
 
   // ==========================================================================
-  // Stage 5: nearest of the eight
+  // Stage 6: nearest of the eight
   // ==========================================================================
   // key = distance, side, row, window position; the keys are distinct
   logic [NUM_CAND-1:0][KEY_W-1:0] key;
-  logic [NUM_CAND-1:0]            winner;
-  logic [   MAG_W-1:0]            winner_mag;
-  logic                           winner_left;
 
   for (genvar cand = 0; cand < NUM_CAND; cand++) begin : g_key
     localparam logic IS_LEFT = (cand % 2) == 0;
     localparam logic [1:0] WINDOW = 2'(cand / 2);
-    assign key[cand] = {mag_s5[cand], IS_LEFT, upper_s5[cand], WINDOW};
+    assign key[cand] = {mag_s6[cand], IS_LEFT, upper_s6[cand], WINDOW};
+    assign m1_eng_column[cand] = column_s6[cand];
+    assign m1_eng_diff[cand] = IS_LEFT ? ~dx_t'(mag_s6[cand]) : dx_t'(mag_s6[cand]);
   end
 
   always_comb begin
     for (int cand = 0; cand < NUM_CAND; cand++) begin
-      winner[cand] = has_s5[cand];
+      m1_eng_winner[cand] = has_s6[cand];
       for (int other = 0; other < NUM_CAND; other++) begin
-        if ((other != cand) && has_s5[other] && (key[other] < key[cand])) begin
-          winner[cand] = 1'b0;
+        if ((other != cand) && has_s6[other] && (key[other] < key[cand])) begin
+          m1_eng_winner[cand] = 1'b0;
         end
       end
     end
   end
 
-  always_comb begin
-    winner_mag    = '0;
-    winner_left   = 1'b0;
-    m1_eng_column = '0;
-    m1_eng_window = '0;
-    for (int cand = 0; cand < NUM_CAND; cand++) begin
-      if (winner[cand]) begin
-        winner_mag            = winner_mag | mag_s5[cand];
-        winner_left           = winner_left | ((cand % 2) == 0);
-        m1_eng_column         = m1_eng_column | column_s5[cand];
-        m1_eng_window[cand/2] = 1'b1;
-      end
-    end
-  end
-
-  assign m1_eng_found = has_s5 != '0;
-  assign m1_eng_diff  = winner_left ? ~dx_t'(winner_mag) : dx_t'(winner_mag);
+  assign m1_eng_found = has_s6 != '0;
 
 endmodule
