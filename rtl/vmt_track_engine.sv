@@ -52,7 +52,7 @@ module vmt_track_engine
   localparam int unsigned OFFSET_W = 8;  // M1-M2 offset field of the pT index
   localparam int unsigned X_TOP_W = 2;  // M1 position bits in the pT index
   localparam int unsigned FINE_W = REGION_W + 2;  // bits below a doubled M1 pad step
-  localparam int unsigned NEAR_SPAN = 1024;  // M1 window bases that can reach the field
+  localparam int unsigned SPLIT_W = COL_W + 2;  // -16 to 0
   localparam int unsigned NUM_REF = 7;  // M1 x4, M2, M4, M5
   localparam int unsigned REF_M2 = 4;
   localparam int unsigned REF_M4 = 5;
@@ -64,6 +64,7 @@ module vmt_track_engine
 
   typedef logic signed [DX_W-1:0] dx_t;
   typedef logic signed [BOUND_W-1:0] bound_t;
+  typedef logic signed [SPLIT_W-1:0] split_t;
 
   // ==========================================================================
   // Functions
@@ -81,6 +82,49 @@ module vmt_track_engine
   // base + step - limit - 1 < 0 and base + step + limit >= 0
   function automatic logic in_reach(input dx_t reach_high, input dx_t reach_low);
     return reach_high[DX_W-1] && !reach_low[DX_W-1];
+  endfunction
+
+  // With q = floor((base + 2^(r+1)) / 2^(r+2)), column c has
+  // base + (2c+1) * 2^(r+1) < 0 exactly when c + q < 0
+  function automatic logic [PADS_SMALL-1:0] below_mask(input dx_t coarse);
+    split_t                  split;
+    logic   [PADS_SMALL-1:0] mask;
+    if (!coarse[DX_W-1]) begin
+      split = '0;
+    end else if (coarse < -dx_t'(PADS_SMALL)) begin
+      split = -split_t'(PADS_SMALL);
+    end else begin
+      split = split_t'(coarse);
+    end
+    for (int col = 0; col < PADS_SMALL; col++) begin
+      mask[col] = split < -split_t'(col);
+    end
+    return mask;
+  endfunction
+
+  // (2c+1) * 2^r under a one-hot r
+  function automatic bound_t step_at(input int unsigned column, input logic [NUM_SCALES-1:0] scale);
+    bound_t value;
+    value = '0;
+    for (int region = 0; region < NUM_SCALES; region++) begin
+      if (scale[region]) begin
+        value = value | (bound_t'(2 * column + 1) <<< region);
+      end
+    end
+    return value;
+  endfunction
+
+  // step * 2^r under a one-hot r
+  function automatic dx_t scale_up(input logic [STEP9_W-1:0] step,
+                                   input logic [NUM_SCALES-1:0] scale);
+    dx_t value;
+    value = '0;
+    for (int region = 0; region < NUM_SCALES; region++) begin
+      if (scale[region]) begin
+        value = value | (dx_t'(step) <<< region);
+      end
+    end
+    return value;
   endfunction
 
   // centre step (2c+1) * 2^shift
@@ -198,6 +242,13 @@ module vmt_track_engine
   logic [     LIM_W-1:0]                 m4_limit_y;
   logic [     LIM_W-1:0]                 m5_limit_y;
   logic [NUM_M1_WIN-1:0][NUM_SCALES-1:0] m1_scale;
+  logic [NUM_M1_WIN-1:0][           2:0] m1_shift;  // r + 1
+  logic [NUM_M1_WIN-1:0][           2:0] m1_split_shift;  // r + 2
+  logic [NUM_M1_WIN-1:0][      FINE_W:0] m1_round;  // 2^(r+1)
+  logic [NUM_SCALES-1:0]                 m2_scale;
+  logic [NUM_SCALES-1:0]                 m4_scale;
+  logic [NUM_SCALES-1:0]                 m5_scale;
+  logic [           2:0]                 offset_shift;  // r3 + 2
 
   assign load_region = pool_eng_cand.geo[GEO_M3].region;
 
@@ -211,27 +262,40 @@ module vmt_track_engine
       m2_limit_y <= LIM_W'(pool_eng_foi_y[FOI_M2]) << load_region;
       m4_limit_y <= LIM_W'(pool_eng_foi_y[FOI_M4]) << load_region;
       m5_limit_y <= LIM_W'(pool_eng_foi_y[FOI_M5]) << load_region;
+      m2_scale <= NUM_SCALES'(1) << pool_eng_cand.geo[REF_M2].region;
+      m4_scale <= NUM_SCALES'(1) << pool_eng_cand.geo[geo_of_ref(REF_M4)].region;
+      m5_scale <= NUM_SCALES'(1) << pool_eng_cand.geo[geo_of_ref(REF_M5)].region;
+      offset_shift <= 3'(load_region) + 3'd2;
       for (int win = 0; win < NUM_M1_WIN; win++) begin
         m1_scale[win] <= NUM_SCALES'(1) << pool_eng_cand.geo[win].region;
+        m1_shift[win] <= 3'(pool_eng_cand.geo[win].region) + 3'd1;
+        m1_split_shift[win] <= 3'(pool_eng_cand.geo[win].region) + 3'd2;
+        m1_round[win] <= (FINE_W + 1)'(2) << pool_eng_cand.geo[win].region;
       end
     end
   end
 
-  // Field edges of the M2 and small-station columns and of the M2 rows, as
+  // Field edges of the M2, M4 and M5 columns and of the M1 and M2 rows, as
   // step - limit - 1 and step + limit. Stage 2 then tests each edge with the
-  // sign of one sum against the seed base.
-  logic                    bounds_load;
-  logic   [  REGION_W-1:0] seed_region;
-  bound_t [PADS_SMALL-1:0] m2_bound_high;
-  bound_t [PADS_SMALL-1:0] m2_bound_low;
-  bound_t [           1:0] m2_row_high;
-  bound_t [           1:0] m2_row_low;
-  bound_t [           7:0] m4_bound_high;
-  bound_t [           7:0] m4_bound_low;
-  bound_t [           7:0] m5_bound_high;
-  bound_t [           7:0] m5_bound_low;
+  // sign of one sum against the seed base. The regions are copied here once
+  // more for the remaining shifters, to keep the fanout of each copy low.
+  logic                                                 bounds_load;
+  bound_t [PADS_SMALL-1:0]                              m2_bound_high;
+  bound_t [PADS_SMALL-1:0]                              m2_bound_low;
+  bound_t [           1:0]                              m2_row_high;
+  bound_t [           1:0]                              m2_row_low;
+  bound_t [           7:0]                              m4_bound_high;
+  bound_t [           7:0]                              m4_bound_low;
+  bound_t [           7:0]                              m5_bound_high;
+  bound_t [           7:0]                              m5_bound_low;
+  bound_t [PADS_SMALL-1:0]                              m2_step_less;
+  bound_t [NUM_M1_WIN-1:0][           1:0]              m1_row_high;
+  bound_t [NUM_M1_WIN-1:0][           1:0]              m1_row_low;
+  logic   [NUM_M1_WIN-1:0][PADS_SMALL-1:0][X_TOP_W-1:0] m1_x_top;
+  logic   [  REGION_W-1:0]                              m2_region;
+  logic   [  REGION_W-1:0]                              m4_region;
+  logic   [  REGION_W-1:0]                              m5_region;
 
-  assign seed_region = cand_geo[GEO_M3].region;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -243,13 +307,13 @@ module vmt_track_engine
 
   always_ff @(posedge clk) begin
     if (bounds_load) begin
+      m2_region <= cand_geo[REF_M2].region;
+      m4_region <= cand_geo[geo_of_ref(REF_M4)].region;
+      m5_region <= cand_geo[geo_of_ref(REF_M5)].region;
       for (int col = 0; col < PADS_SMALL; col++) begin
-        m2_bound_high[col] <= bound_t'(pad_step(
-            col, 3'(cand_geo[REF_M2].region)
-        )) - bound_t'(m2_limit_x) - bound_t'(1);
-        m2_bound_low[col] <= bound_t'(pad_step(
-            col, 3'(cand_geo[REF_M2].region)
-        )) + bound_t'(m2_limit_x);
+        m2_step_less[col]  <= step_at(col, m2_scale) - bound_t'(1);
+        m2_bound_high[col] <= step_at(col, m2_scale) - bound_t'(m2_limit_x) - bound_t'(1);
+        m2_bound_low[col]  <= step_at(col, m2_scale) + bound_t'(m2_limit_x);
       end
       for (int row = 0; row < 2; row++) begin
         m2_row_high[row] <= bound_t'(pad_step(
@@ -259,19 +323,26 @@ module vmt_track_engine
             row, 3'(cand_geo[REF_M2].region)
         )) + bound_t'(m2_limit_y);
       end
+      for (int win = 0; win < NUM_M1_WIN; win++) begin
+        for (int row = 0; row < 2; row++) begin
+          m1_row_high[win][row] <= bound_t'(pad_step(
+              row, 3'(cand_geo[win].region)
+          )) - bound_t'(m1_limit_y) - bound_t'(1);
+          m1_row_low[win][row] <= bound_t'(pad_step(
+              row, 3'(cand_geo[win].region)
+          )) + bound_t'(m1_limit_y);
+        end
+        // top bits of the pad centre 2 ox + (2c+1) * 2^r
+        for (int col = 0; col < PADS_SMALL; col++) begin
+          m1_x_top[win][col] <= X_TOP_W'(((POS_W'(cand_geo[win].ox) << 1) + POS_W
+                                          '(step_at(col, m1_scale[win]))) >> (POS_W - X_TOP_W));
+        end
+      end
       for (int col = 0; col < 8; col++) begin
-        m4_bound_high[col] <= bound_t'(pad_step(
-            col, 3'(cand_geo[geo_of_ref(REF_M4)].region) + 3'd1
-        )) - bound_t'(m4_limit_x) - bound_t'(1);
-        m4_bound_low[col] <= bound_t'(pad_step(
-            col, 3'(cand_geo[geo_of_ref(REF_M4)].region) + 3'd1
-        )) + bound_t'(m4_limit_x);
-        m5_bound_high[col] <= bound_t'(pad_step(
-            col, 3'(cand_geo[geo_of_ref(REF_M5)].region) + 3'd1
-        )) - bound_t'(m5_limit_x) - bound_t'(1);
-        m5_bound_low[col] <= bound_t'(pad_step(
-            col, 3'(cand_geo[geo_of_ref(REF_M5)].region) + 3'd1
-        )) + bound_t'(m5_limit_x);
+        m4_bound_high[col] <= (step_at(col, m4_scale) <<< 1) - bound_t'(m4_limit_x) - bound_t'(1);
+        m4_bound_low[col]  <= (step_at(col, m4_scale) <<< 1) + bound_t'(m4_limit_x);
+        m5_bound_high[col] <= (step_at(col, m5_scale) <<< 1) - bound_t'(m5_limit_x) - bound_t'(1);
+        m5_bound_low[col]  <= (step_at(col, m5_scale) <<< 1) + bound_t'(m5_limit_x);
       end
     end
   end
@@ -281,36 +352,47 @@ module vmt_track_engine
   // ==========================================================================
   // Seeds issue on alternate cycles chosen so that each lookup lands in this
   // engine's table slot six cycles later. The steps of the next seed are
-  // registered in the idle cycle between two issues, and at the load for the
-  // first seed, to keep the priority pick off the base adders.
-  logic                  issue_slot;
-  logic [PADS_SMALL-1:0] step_pads;
-  logic [  REGION_W-1:0] step_region;
-  logic [     COL_W-1:0] step_bit;
-  dx_t                   seed_step_x;
-  dx_t                   seed_step_y;
-  dx_t  [   NUM_REF-1:0] ref_base_x;
-  dx_t  [   NUM_REF-1:0] ref_base_y;
+  // registered in the idle cycle between two issues, to keep the priority pick
+  // off the base adders. The first seed takes steps registered from the load
+  // port in every cycle, because the load decision comes too late to steer
+  // that pick.
+  logic               issue_slot;
+  logic [  COL_W-1:0] next_bit;
+  logic [  COL_W-1:0] load_bit;
+  dx_t                next_step_x;
+  dx_t                next_step_y;
+  dx_t                load_step_x;
+  dx_t                load_step_y;
+  dx_t                seed_step_x;
+  dx_t                seed_step_y;
+  dx_t  [NUM_REF-1:0] ref_base_x;
+  dx_t  [NUM_REF-1:0] ref_base_y;
 
-  logic                  valid_s2;
-  logic                  last_s2;
-  dx_t  [   NUM_REF-1:0] base_x_s2;
-  dx_t  [   NUM_REF-1:0] base_y_s2;
+  logic               valid_s2;
+  logic               last_s2;
+  dx_t  [NUM_REF-1:0] base_x_s2;
+  dx_t  [NUM_REF-1:0] base_y_s2;
 
-  assign step_pads = pool_eng_load ? pool_eng_cand.m3_pads : seeds_left;
-  assign step_region = pool_eng_load ? load_region : cand_geo[GEO_M3].region;
-  assign step_bit = encode16(lowest16(step_pads));
+  assign next_bit = encode16(lowest16(seeds_left));
+  assign load_bit = encode16(lowest16(pool_eng_cand.m3_pads));
 
   always_ff @(posedge clk) begin
-    seed_step_x <= pad_step(
-        0, 3'(step_region) + 3'd1
-    ) + (dx_t'(step_bit[2:0]) <<< (3'(step_region) + 3'd2));
-    seed_step_y <= step_bit[3] ? (dx_t'(3) <<< step_region) : (dx_t'(1) <<< step_region);
+    next_step_x <= pad_step(
+        0, 3'(cand_geo[GEO_M3].region) + 3'd1
+    ) + (dx_t'(next_bit[2:0]) <<< (3'(cand_geo[GEO_M3].region) + 3'd2));
+    next_step_y <= next_bit[3] ? (dx_t'(3) <<< cand_geo[GEO_M3].region)
+                               : (dx_t'(1) <<< cand_geo[GEO_M3].region);
+    load_step_x <= pad_step(
+        0, 3'(load_region) + 3'd1
+    ) + (dx_t'(load_bit[2:0]) <<< (3'(load_region) + 3'd2));
+    load_step_y <= load_bit[3] ? (dx_t'(3) <<< load_region) : (dx_t'(1) <<< load_region);
   end
 
-  assign issue_slot = (pool_eng_phase ^ ISSUE_TO_LOOKUP[0]) == LOOKUP_PHASE;
-  assign seed_issue = busy && (seeds_left != '0) && issue_slot;
-  assign seed_pick  = lowest16(seeds_left);
+  assign seed_step_x = bounds_load ? load_step_x : next_step_x;
+  assign seed_step_y = bounds_load ? load_step_y : next_step_y;
+  assign issue_slot  = (pool_eng_phase ^ ISSUE_TO_LOOKUP[0]) == LOOKUP_PHASE;
+  assign seed_issue  = busy && (seeds_left != '0) && issue_slot;
+  assign seed_pick   = lowest16(seeds_left);
 
   // base = 2 o(sector) - P3, so a pad at step s sits at base + s from the seed
   for (genvar ref_index = 0; ref_index < NUM_REF; ref_index++) begin : g_base
@@ -341,15 +423,12 @@ module vmt_track_engine
   // ==========================================================================
   // Stage 2: M4, M5 and M2 fields, M1 rows
   // ==========================================================================
-  logic [  REGION_W-1:0]      m2_region;
-  logic [  REGION_W-1:0]      m4_region;
-  logic [  REGION_W-1:0]      m5_region;
   logic [           1:0]      m4_row_ok;
   logic [           1:0]      m5_row_ok;
   logic [           1:0]      m2_row_ok;
   logic [           7:0]      m4_col_ok;
   logic [           7:0]      m5_col_ok;
-  dx_t                        m2_coarse;
+  dx_t                        m2_scaled;
   logic [PADS_SMALL-1:0]      m2_left;
   logic [PADS_SMALL-1:0]      m2_right;
   logic [NUM_M1_WIN-1:0][1:0] m1_row_ok;
@@ -361,14 +440,10 @@ module vmt_track_engine
   logic                       outer_ok_s3;
   logic [PADS_SMALL-1:0]      m2_left_s3;
   logic [PADS_SMALL-1:0]      m2_right_s3;
-  dx_t                        m2_base_s3;
+  dx_t                        m2_scaled_s3;
   logic [NUM_M1_WIN-1:0][1:0] m1_row_ok_s3;
   dx_t  [NUM_M1_WIN-1:0]      m1_pre_s3;
   dx_t                        m2_pre7_s3;
-
-  assign m2_region = cand_geo[REF_M2].region;
-  assign m4_region = cand_geo[geo_of_ref(REF_M4)].region;
-  assign m5_region = cand_geo[geo_of_ref(REF_M5)].region;
 
   for (genvar row = 0; row < 2; row++) begin : g_row
     dx_t m2_reach_high;
@@ -379,9 +454,11 @@ module vmt_track_engine
     assign m2_reach_low   = base_y_s2[REF_M2] + dx_t'(m2_row_low[row]);
     assign m2_row_ok[row] = in_reach(m2_reach_high, m2_reach_low);
     for (genvar win = 0; win < NUM_M1_WIN; win++) begin : g_m1
-      assign m1_row_ok[win][row] = in_field(
-          base_y_s2[win] + pad_step(row, 3'(cand_geo[win].region)), m1_limit_y
-      );
+      dx_t m1_reach_high;
+      dx_t m1_reach_low;
+      assign m1_reach_high = base_y_s2[win] + dx_t'(m1_row_high[win][row]);
+      assign m1_reach_low = base_y_s2[win] + dx_t'(m1_row_low[win][row]);
+      assign m1_row_ok[win][row] = in_reach(m1_reach_high, m1_reach_low);
     end
   end
 
@@ -403,10 +480,8 @@ module vmt_track_engine
   assign m5_found = |((cand_m5_pads[7:0] & m5_col_ok & {8{m5_row_ok[0]}})
                     | (cand_m5_pads[15:8] & m5_col_ok & {8{m5_row_ok[1]}}));
 
-  // M2 columns, left at or below the seed and right above it. A column is at
-  // or below when (base - 1) + (2c+1) * 2^r2 < 0, which is the sign of the
-  // floored (base - 1) / 2^r2 plus 2c+1.
-  assign m2_coarse = (base_x_s2[REF_M2] - dx_t'(1)) >>> m2_region;
+  // M2 columns, left at or below the seed and right above it
+  assign m2_scaled = base_x_s2[REF_M2] >>> m2_region;
 
   for (genvar col = 0; col < PADS_SMALL; col++) begin : g_m2_col
     dx_t  reach_high;
@@ -415,7 +490,7 @@ module vmt_track_engine
     logic hit;
     assign reach_high = base_x_s2[REF_M2] + dx_t'(m2_bound_high[col]);
     assign reach_low = base_x_s2[REF_M2] + dx_t'(m2_bound_low[col]);
-    assign below = m2_coarse + dx_t'(2 * col + 1);
+    assign below = base_x_s2[REF_M2] + dx_t'(m2_step_less[col]);
     assign hit = in_reach(
         reach_high, reach_low
     ) && ((cand_m2_pads[col] && m2_row_ok[0]) || (cand_m2_pads[16+col] && m2_row_ok[1]));
@@ -438,7 +513,7 @@ module vmt_track_engine
       outer_ok_s3  <= m4_found && m5_found;
       m2_left_s3   <= m2_left;
       m2_right_s3  <= m2_right;
-      m2_base_s3   <= base_x_s2[REF_M2];
+      m2_scaled_s3 <= m2_scaled;
       m1_row_ok_s3 <= m1_row_ok;
       m2_pre7_s3   <= (base_x_s2[REF_M2] <<< 3) - base_x_s2[REF_M2];
       for (int win = 0; win < NUM_M1_WIN; win++) begin
@@ -452,7 +527,10 @@ module vmt_track_engine
   // ==========================================================================
   // The left column cl is nearer than the right column cr, or as near, when
   // cl + cr + 1 >= -(base >>> r2). The threshold is clamped to 0..32.
-  dx_t                        m2_base_scaled;
+  logic [   STEP9_W-1:0]      m2_step9_left;
+  logic [   STEP9_W-1:0]      m2_step9_right;
+  logic [   STEP7_W-1:0]      m2_step7_left;
+  logic [   STEP7_W-1:0]      m2_step7_right;
   logic [     SUM_W-1:0]      m2_threshold;
   logic [     COL_W-1:0]      m2_column_left;
   logic [     COL_W-1:0]      m2_column_right;
@@ -464,22 +542,22 @@ module vmt_track_engine
   logic                       valid_s4;
   logic                       last_s4;
   logic                       outer_ok_s4;
-  logic [     COL_W-1:0]      m2_column_s4;
+  dx_t                        m2_step9_s4;
+  dx_t                        m2_step7_s4;
   dx_t  [NUM_M1_WIN-1:0]      m1_pre_s4;
+  dx_t  [NUM_M1_WIN-1:0]      m1_pre_side_s4;
   dx_t  [NUM_M1_WIN-1:0]      m1_pre_high_s4;
   dx_t  [NUM_M1_WIN-1:0]      m1_pre_low_s4;
   dx_t                        m2_pre7_s4;
   logic [NUM_M1_WIN-1:0][1:0] m1_row_ok_s4;
 
-  assign m2_base_scaled = m2_base_s3 >>> m2_region;
-
   always_comb begin
-    if (!m2_base_scaled[DX_W-1]) begin
+    if (!m2_scaled_s3[DX_W-1]) begin
       m2_threshold = '0;
-    end else if (m2_base_scaled < -dx_t'(2 ** (SUM_W - 1))) begin
+    end else if (m2_scaled_s3 < -dx_t'(2 ** (SUM_W - 1))) begin
       m2_threshold = SUM_W'(2 ** (SUM_W - 1));
     end else begin
-      m2_threshold = SUM_W'(-m2_base_scaled);
+      m2_threshold = SUM_W'(-m2_scaled_s3);
     end
   end
 
@@ -489,6 +567,12 @@ module vmt_track_engine
   assign m2_has_left = |m2_left_s3;
   assign m2_has_right = |m2_right_s3;
   assign m2_take_left = m2_has_left && (!m2_has_right || (m2_column_sum >= m2_threshold));
+
+  // 9 and 7 times the pad step (2c+1) of both columns, before the shift
+  assign m2_step9_left = STEP9_W'(9 * (2 * m2_column_left + 1));
+  assign m2_step9_right = STEP9_W'(9 * (2 * m2_column_right + 1));
+  assign m2_step7_left = STEP7_W'(7 * (2 * m2_column_left + 1));
+  assign m2_step7_right = STEP7_W'(7 * (2 * m2_column_right + 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -500,18 +584,20 @@ module vmt_track_engine
     end
   end
 
-  // The M1 field edges are folded into the extrapolation base here, so the
-  // search tests each edge with one sign.
+  // The M1 field edges and the rounding of the split counts are folded into
+  // the extrapolation bases here.
   always_ff @(posedge clk) begin
     if (valid_s3) begin
       outer_ok_s4  <= outer_ok_s3 && (m2_has_left || m2_has_right);
-      m2_column_s4 <= m2_take_left ? m2_column_left : m2_column_right;
+      m2_step9_s4  <= scale_up(m2_take_left ? m2_step9_left : m2_step9_right, m2_scale);
+      m2_step7_s4  <= scale_up(STEP9_W'(m2_take_left ? m2_step7_left : m2_step7_right), m2_scale);
       m2_pre7_s4   <= m2_pre7_s3;
       m1_row_ok_s4 <= m1_row_ok_s3;
       for (int win = 0; win < NUM_M1_WIN; win++) begin
-        m1_pre_s4[win]      <= m1_pre_s3[win];
-        m1_pre_high_s4[win] <= m1_pre_s3[win] - dx_t'(m1_limit_x) - dx_t'(1);
-        m1_pre_low_s4[win]  <= m1_pre_s3[win] + dx_t'(m1_limit_x);
+        m1_pre_s4[win] <= m1_pre_s3[win];
+        m1_pre_side_s4[win] <= m1_pre_s3[win] + dx_t'(m1_round[win]);
+        m1_pre_high_s4[win] <= m1_pre_s3[win] - dx_t'(m1_limit_x) - dx_t'(1) + dx_t'(m1_round[win]);
+        m1_pre_low_s4[win] <= m1_pre_s3[win] + dx_t'(m1_limit_x) + dx_t'(m1_round[win]);
       end
     end
   end
@@ -519,39 +605,31 @@ module vmt_track_engine
   // ==========================================================================
   // Stage 4: M1 extrapolation
   // ==========================================================================
-  logic [   STEP9_W-1:0]             m2_step9;
-  logic [   STEP7_W-1:0]             m2_step7;
-  dx_t                               m2_step9_scaled;
-  dx_t                               m2_step7_scaled;
-  dx_t  [NUM_M1_WIN-1:0]             m1_ext;
-  dx_t  [NUM_M1_WIN-1:0]             m1_ext_high;
-  dx_t  [NUM_M1_WIN-1:0]             m1_ext_low;
+  dx_t  [NUM_M1_WIN-1:0]                 m1_ext;
+  dx_t  [NUM_M1_WIN-1:0]                 m1_ext_side;
+  dx_t  [NUM_M1_WIN-1:0]                 m1_ext_high;
+  dx_t  [NUM_M1_WIN-1:0]                 m1_ext_low;
 
-  logic                              valid_s5;
-  logic                              last_s5;
-  logic                              outer_ok_s5;
-  logic [NUM_M1_WIN-1:0]             m1_near_s5;
-  dx_t  [NUM_M1_WIN-1:0]             m1_base_s5;
-  logic [NUM_M1_WIN-1:0][FINE_W-1:0] m1_fine_s5;
-  dx_t  [NUM_M1_WIN-1:0]             m1_high_s5;
-  dx_t  [NUM_M1_WIN-1:0]             m1_low_s5;
-  dx_t                               m2_dx7_s5;
-  logic [NUM_M1_WIN-1:0][       1:0] m1_row_ok_s5;
-
-  // 9 and 7 times the pad step (2c+1) of the M2 column, before the shift
-  assign m2_step9 = STEP9_W'(9 * (2 * m2_column_s4 + 1));
-  assign m2_step7 = STEP7_W'(7 * (2 * m2_column_s4 + 1));
-  assign m2_step9_scaled = dx_t'(m2_step9) <<< cand_geo[REF_M2].region;
-  assign m2_step7_scaled = dx_t'(m2_step7) <<< cand_geo[REF_M2].region;
+  logic                                  valid_s5;
+  logic                                  last_s5;
+  logic                                  outer_ok_s5;
+  dx_t  [NUM_M1_WIN-1:0]                 m1_base_s5;
+  logic [NUM_M1_WIN-1:0][    FINE_W-1:0] m1_fine_s5;
+  logic [NUM_M1_WIN-1:0][PADS_SMALL-1:0] m1_side_s5;
+  logic [NUM_M1_WIN-1:0][PADS_SMALL-1:0] m1_high_s5;
+  logic [NUM_M1_WIN-1:0][PADS_SMALL-1:0] m1_low_s5;
+  dx_t                                   m2_dx7_s5;
+  logic [NUM_M1_WIN-1:0][           1:0] m1_row_ok_s5;
 
   // 2X - E = 2(X - X3) - 9(X2 - X3) for an M1 pad at X, with the M2 offset
   // split into its base, taken in stage 2, and its column step. The sums wrap
   // on DX_W bits, which is exact because an in-field M2 hit keeps the result
   // inside that range.
   for (genvar win = 0; win < NUM_M1_WIN; win++) begin : g_ext
-    assign m1_ext[win] = m1_pre_s4[win] - m2_step9_scaled;
-    assign m1_ext_high[win] = m1_pre_high_s4[win] - m2_step9_scaled;
-    assign m1_ext_low[win] = m1_pre_low_s4[win] - m2_step9_scaled;
+    assign m1_ext[win] = m1_pre_s4[win] - m2_step9_s4;
+    assign m1_ext_side[win] = m1_pre_side_s4[win] - m2_step9_s4;
+    assign m1_ext_high[win] = m1_pre_high_s4[win] - m2_step9_s4;
+    assign m1_ext_low[win] = m1_pre_low_s4[win] - m2_step9_s4;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -564,20 +642,19 @@ module vmt_track_engine
     end
   end
 
-  // A pad step lies between 2 and 496 and a field half-width below 512, so
-  // only a window base from -1024 to 511 can reach the field. The search
-  // takes the bases floored by 2^(r+1) of each window.
+  // The search takes each window base floored by 2^(r+1) with the bits below,
+  // and masks of the columns left of E and below each field edge.
   always_ff @(posedge clk) begin
     if (valid_s4) begin
       outer_ok_s5  <= outer_ok_s4;
-      m2_dx7_s5    <= m2_pre7_s4 + m2_step7_scaled;
+      m2_dx7_s5    <= m2_pre7_s4 + m2_step7_s4;
       m1_row_ok_s5 <= m1_row_ok_s4;
       for (int win = 0; win < NUM_M1_WIN; win++) begin
-        m1_near_s5[win] <= (m1_ext[win] >= -dx_t'(NEAR_SPAN)) && (m1_ext[win] < dx_t'(NEAR_SPAN / 2));
-        m1_base_s5[win] <= m1_ext[win] >>> (3'(cand_geo[win].region) + 3'd1);
-        m1_fine_s5[win] <= FINE_W'(m1_ext[win]) & FINE_W'((5'd2 << cand_geo[win].region) - 5'd1);
-        m1_high_s5[win] <= m1_ext_high[win] >>> (3'(cand_geo[win].region) + 3'd1);
-        m1_low_s5[win] <= m1_ext_low[win] >>> (3'(cand_geo[win].region) + 3'd1);
+        m1_base_s5[win] <= m1_ext[win] >>> m1_shift[win];
+        m1_fine_s5[win] <= FINE_W'(m1_ext[win]) & FINE_W'((5'd1 << m1_shift[win]) - 5'd1);
+        m1_side_s5[win] <= below_mask(m1_ext_side[win] >>> m1_split_shift[win]);
+        m1_high_s5[win] <= below_mask(m1_ext_high[win] >>> m1_split_shift[win]);
+        m1_low_s5[win]  <= below_mask(m1_ext_low[win] >>> m1_split_shift[win]);
       end
     end
   end
@@ -608,9 +685,9 @@ module vmt_track_engine
   ) u_m1_search (
       .clk          (clk),
       .eng_m1_valid (valid_s5),
-      .eng_m1_near  (m1_near_s5),
       .eng_m1_base  (m1_base_s5),
       .eng_m1_fine  (m1_fine_s5),
+      .eng_m1_side  (m1_side_s5),
       .eng_m1_high  (m1_high_s5),
       .eng_m1_low   (m1_low_s5),
       .eng_m1_scale (m1_scale),
@@ -646,17 +723,10 @@ module vmt_track_engine
     localparam int unsigned WIN = cand / 2;
     dx_t                 offset_x2;
     logic [OFFSET_W-1:0] offset;
-    // only the two top bits of the M1 position enter the index
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [   POS_W-1:0] hit_x;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     assign offset_x2 = m1_diff[cand] + m2_dx7_s6;
-    assign offset = OFFSET_W'(offset_x2 >>> (3'(seed_region) + 3'd2));
-    assign hit_x = (POS_W'(cand_geo[WIN].ox) << 1) + POS_W'(pad_step(
-        32'(m1_column[cand]), 3'(cand_geo[WIN].region)
-    ));
-    assign cand_index[cand] = {cand_geo[WIN].region, hit_x[POS_W-1-:X_TOP_W], offset};
+    assign offset = OFFSET_W'(offset_x2 >>> offset_shift);
+    assign cand_index[cand] = {cand_geo[WIN].region, m1_x_top[WIN][m1_column[cand]], offset};
   end
 
   always_comb begin

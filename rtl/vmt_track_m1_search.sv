@@ -13,18 +13,18 @@ module vmt_track_m1_search
     input logic clk,
 
     // Per window, 2X - E less the pad step (2c+1) * 2^(r+1) is split into a
-    // coarse part, floored by 2^(r+1), and the fine bits below it. The field
-    // edges, that base less the half-width and one and plus the half-width,
-    // come in coarse form only.
-    input logic                                  eng_m1_valid,
-    input logic [NUM_M1_WIN-1:0]                 eng_m1_near,
-    input logic [NUM_M1_WIN-1:0][      DX_W-1:0] eng_m1_base,
-    input logic [NUM_M1_WIN-1:0][           3:0] eng_m1_fine,
-    input logic [NUM_M1_WIN-1:0][      DX_W-1:0] eng_m1_high,
-    input logic [NUM_M1_WIN-1:0][      DX_W-1:0] eng_m1_low,
-    input logic [NUM_M1_WIN-1:0][NUM_SCALES-1:0] eng_m1_scale,  // one-hot region
-    input logic [NUM_M1_WIN-1:0][PADS_LARGE-1:0] eng_m1_pads,
-    input logic [NUM_M1_WIN-1:0][           1:0] eng_m1_row_ok,
+    // coarse part, floored by 2^(r+1), and the fine bits below it. The side
+    // and the two field edges come as masks of the columns left of E, below
+    // the upper edge and below the lower edge.
+    input logic                                    eng_m1_valid,
+    input logic [NUM_M1_WIN-1:0][        DX_W-1:0] eng_m1_base,
+    input logic [NUM_M1_WIN-1:0][             3:0] eng_m1_fine,
+    input logic [NUM_M1_WIN-1:0][PADS_LARGE/2-1:0] eng_m1_side,
+    input logic [NUM_M1_WIN-1:0][PADS_LARGE/2-1:0] eng_m1_high,
+    input logic [NUM_M1_WIN-1:0][PADS_LARGE/2-1:0] eng_m1_low,
+    input logic [NUM_M1_WIN-1:0][  NUM_SCALES-1:0] eng_m1_scale,  // one-hot region
+    input logic [NUM_M1_WIN-1:0][  PADS_LARGE-1:0] eng_m1_pads,
+    input logic [NUM_M1_WIN-1:0][             1:0] eng_m1_row_ok,
 
     // nearest hit per window and side one cycle later, and the winner
     output logic                                     m1_eng_found,
@@ -35,7 +35,6 @@ module vmt_track_m1_search
 
   localparam int unsigned MAG_W = LIM_W;
   localparam int unsigned NEAR_W = LIM_W + 1;  // 2X - E of a window within reach
-  localparam int unsigned EDGE_W = NEAR_W + 1;  // the same against a field edge
   localparam int unsigned COL_W = 4;
   localparam int unsigned COLS = PADS_LARGE / 2;
   localparam int unsigned NUM_CAND = 2 * NUM_M1_WIN;  // left and right per window
@@ -43,7 +42,6 @@ module vmt_track_m1_search
 
   typedef logic signed [DX_W-1:0] dx_t;
   typedef logic signed [NEAR_W-1:0] near_t;
-  typedef logic signed [EDGE_W-1:0] edge_t;
 
   // ==========================================================================
   // Functions
@@ -60,14 +58,12 @@ module vmt_track_m1_search
     return one_hot;
   endfunction
 
+  // Each bit is masked by an OR reduction of the bits above it, to keep the
+  // pick to a tree instead of a ripple chain.
   function automatic logic [COLS-1:0] highest(input logic [COLS-1:0] bits);
     logic [COLS-1:0] one_hot;
-    logic            seen;
-    one_hot = '0;
-    seen    = 1'b0;
-    for (int i = COLS - 1; i >= 0; i--) begin
-      one_hot[i] = bits[i] && !seen;
-      seen       = seen || bits[i];
+    for (int i = 0; i < COLS; i++) begin
+      one_hot[i] = bits[i] && !(|(bits & ~((COLS'(2) << i) - COLS'(1))));
     end
     return one_hot;
   endfunction
@@ -116,10 +112,8 @@ module vmt_track_m1_search
   // then twice the distance minus one against twice the distance on the right,
   // so a tie goes to the smaller X without a subtractor.
   //
-  // The pad step is (2c+1) * 2^(r+1), so the side and both field edges are the
-  // signs of coarse sums with the constant 2c+1, and the distance is scaled up
-  // after the pick. Only a window that the engine marks near can reach the
-  // field, and its coarse sums fit NEAR_W and EDGE_W bits.
+  // The distance is scaled up from the coarse sum (2c+1) plus the window
+  // base after the pick. An in-field coarse sum fits NEAR_W bits.
   near_t [NUM_M1_WIN-1:0][ COLS-1:0] coarse;
   logic  [NUM_M1_WIN-1:0][ COLS-1:0] left;
   logic  [NUM_M1_WIN-1:0][ COLS-1:0] right;
@@ -137,21 +131,17 @@ module vmt_track_m1_search
   for (genvar win = 0; win < NUM_M1_WIN; win++) begin : g_win
     for (genvar col = 0; col < COLS; col++) begin : g_col
       localparam int unsigned STEP = 2 * col + 1;
-      edge_t high;
-      edge_t low;
-      logic  lower_hit;
-      logic  upper_hit;
-      logic  hit;
+      logic lower_hit;
+      logic upper_hit;
+      logic hit;
 
       assign coarse[win][col] = near_t'(eng_m1_base[win][NEAR_W-1:0]) + near_t'(STEP);
-      assign high = edge_t'(eng_m1_high[win][EDGE_W-1:0]) + edge_t'(STEP);
-      assign low = edge_t'(eng_m1_low[win][EDGE_W-1:0]) + edge_t'(STEP);
       assign lower_hit = eng_m1_pads[win][col] && eng_m1_row_ok[win][0];
       assign upper_hit = eng_m1_pads[win][COLS+col] && eng_m1_row_ok[win][1];
-      assign hit = eng_m1_near[win] && high[EDGE_W-1] && !low[EDGE_W-1] && (lower_hit || upper_hit);
+      assign hit = eng_m1_high[win][col] && !eng_m1_low[win][col] && (lower_hit || upper_hit);
       assign upper[win][col] = !lower_hit;
-      assign left[win][col] = hit && coarse[win][col][NEAR_W-1];
-      assign right[win][col] = hit && !coarse[win][col][NEAR_W-1];
+      assign left[win][col] = hit && eng_m1_side[win][col];
+      assign right[win][col] = hit && !eng_m1_side[win][col];
     end
     assign pick_left[win] = highest(left[win]);
     assign pick_right[win] = lowest(right[win]);
