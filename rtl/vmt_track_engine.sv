@@ -53,6 +53,7 @@ module vmt_track_engine
   localparam int unsigned X_TOP_W = 2;  // M1 position bits in the pT index
   localparam int unsigned FINE_W = REGION_W + 2;  // bits below a doubled M1 pad step
   localparam int unsigned SPLIT_W = COL_W + 2;  // -16 to 0
+  localparam int unsigned UPPER_W = LIM_W - COL_W;  // M1 base bits above the column field
   localparam int unsigned NUM_REF = 7;  // M1 x4, M2, M4, M5
   localparam int unsigned REF_M2 = 4;
   localparam int unsigned REF_M4 = 5;
@@ -276,9 +277,10 @@ module vmt_track_engine
   end
 
   // Field edges of the M2, M4 and M5 columns and of the M1 and M2 rows, as
-  // step - limit - 1 and step + limit. Stage 2 then tests each edge with the
-  // sign of one sum against the seed base. The regions are copied here once
-  // more for the remaining shifters, to keep the fanout of each copy low.
+  // step - limit - 1 (the step plus the inverted limit) and step + limit.
+  // Stage 2 then tests each edge with the sign of one sum against the seed
+  // base. The regions are copied here once more for the remaining shifters,
+  // to keep the fanout of each copy low.
   logic                                                 bounds_load;
   bound_t [PADS_SMALL-1:0]                              m2_bound_high;
   bound_t [PADS_SMALL-1:0]                              m2_bound_low;
@@ -312,13 +314,13 @@ module vmt_track_engine
       m5_region <= cand_geo[geo_of_ref(REF_M5)].region;
       for (int col = 0; col < PADS_SMALL; col++) begin
         m2_step_less[col]  <= step_at(col, m2_scale) - bound_t'(1);
-        m2_bound_high[col] <= step_at(col, m2_scale) - bound_t'(m2_limit_x) - bound_t'(1);
+        m2_bound_high[col] <= step_at(col, m2_scale) + ~bound_t'(m2_limit_x);
         m2_bound_low[col]  <= step_at(col, m2_scale) + bound_t'(m2_limit_x);
       end
       for (int row = 0; row < 2; row++) begin
         m2_row_high[row] <= bound_t'(pad_step(
             row, 3'(cand_geo[REF_M2].region)
-        )) - bound_t'(m2_limit_y) - bound_t'(1);
+        )) + ~bound_t'(m2_limit_y);
         m2_row_low[row] <= bound_t'(pad_step(
             row, 3'(cand_geo[REF_M2].region)
         )) + bound_t'(m2_limit_y);
@@ -327,7 +329,7 @@ module vmt_track_engine
         for (int row = 0; row < 2; row++) begin
           m1_row_high[win][row] <= bound_t'(pad_step(
               row, 3'(cand_geo[win].region)
-          )) - bound_t'(m1_limit_y) - bound_t'(1);
+          )) + ~bound_t'(m1_limit_y);
           m1_row_low[win][row] <= bound_t'(pad_step(
               row, 3'(cand_geo[win].region)
           )) + bound_t'(m1_limit_y);
@@ -339,9 +341,9 @@ module vmt_track_engine
         end
       end
       for (int col = 0; col < 8; col++) begin
-        m4_bound_high[col] <= (step_at(col, m4_scale) <<< 1) - bound_t'(m4_limit_x) - bound_t'(1);
+        m4_bound_high[col] <= (step_at(col, m4_scale) <<< 1) + ~bound_t'(m4_limit_x);
         m4_bound_low[col]  <= (step_at(col, m4_scale) <<< 1) + bound_t'(m4_limit_x);
-        m5_bound_high[col] <= (step_at(col, m5_scale) <<< 1) - bound_t'(m5_limit_x) - bound_t'(1);
+        m5_bound_high[col] <= (step_at(col, m5_scale) <<< 1) + ~bound_t'(m5_limit_x);
         m5_bound_low[col]  <= (step_at(col, m5_scale) <<< 1) + bound_t'(m5_limit_x);
       end
     end
@@ -544,7 +546,6 @@ module vmt_track_engine
   logic                       outer_ok_s4;
   dx_t                        m2_step9_s4;
   dx_t                        m2_step7_s4;
-  dx_t  [NUM_M1_WIN-1:0]      m1_pre_s4;
   dx_t  [NUM_M1_WIN-1:0]      m1_pre_side_s4;
   dx_t  [NUM_M1_WIN-1:0]      m1_pre_high_s4;
   dx_t  [NUM_M1_WIN-1:0]      m1_pre_low_s4;
@@ -594,10 +595,9 @@ module vmt_track_engine
       m2_pre7_s4   <= m2_pre7_s3;
       m1_row_ok_s4 <= m1_row_ok_s3;
       for (int win = 0; win < NUM_M1_WIN; win++) begin
-        m1_pre_s4[win] <= m1_pre_s3[win];
         m1_pre_side_s4[win] <= m1_pre_s3[win] + dx_t'(m1_round[win]);
-        m1_pre_high_s4[win] <= m1_pre_s3[win] - dx_t'(m1_limit_x) - dx_t'(1) + dx_t'(m1_round[win]);
-        m1_pre_low_s4[win] <= m1_pre_s3[win] + dx_t'(m1_limit_x) + dx_t'(m1_round[win]);
+        m1_pre_high_s4[win] <= m1_pre_s3[win] + ~dx_t'(m1_limit_x) + dx_t'(m1_round[win]);
+        m1_pre_low_s4[win]  <= m1_pre_s3[win] + dx_t'(m1_limit_x) + dx_t'(m1_round[win]);
       end
     end
   end
@@ -605,7 +605,7 @@ module vmt_track_engine
   // ==========================================================================
   // Stage 4: M1 extrapolation
   // ==========================================================================
-  dx_t  [NUM_M1_WIN-1:0]                 m1_ext;
+  dx_t  [NUM_M1_WIN-1:0]                 m1_coarse;
   dx_t  [NUM_M1_WIN-1:0]                 m1_ext_side;
   dx_t  [NUM_M1_WIN-1:0]                 m1_ext_high;
   dx_t  [NUM_M1_WIN-1:0]                 m1_ext_low;
@@ -614,6 +614,7 @@ module vmt_track_engine
   logic                                  last_s5;
   logic                                  outer_ok_s5;
   dx_t  [NUM_M1_WIN-1:0]                 m1_base_s5;
+  logic [NUM_M1_WIN-1:0][   UPPER_W-1:0] m1_upper_next_s5;
   logic [NUM_M1_WIN-1:0][    FINE_W-1:0] m1_fine_s5;
   logic [NUM_M1_WIN-1:0][PADS_SMALL-1:0] m1_side_s5;
   logic [NUM_M1_WIN-1:0][PADS_SMALL-1:0] m1_high_s5;
@@ -626,10 +627,10 @@ module vmt_track_engine
   // on DX_W bits, which is exact because an in-field M2 hit keeps the result
   // inside that range.
   for (genvar win = 0; win < NUM_M1_WIN; win++) begin : g_ext
-    assign m1_ext[win] = m1_pre_s4[win] - m2_step9_s4;
+    assign m1_coarse[win]   = m1_ext_side[win] >>> m1_shift[win];
     assign m1_ext_side[win] = m1_pre_side_s4[win] - m2_step9_s4;
     assign m1_ext_high[win] = m1_pre_high_s4[win] - m2_step9_s4;
-    assign m1_ext_low[win] = m1_pre_low_s4[win] - m2_step9_s4;
+    assign m1_ext_low[win]  = m1_pre_low_s4[win] - m2_step9_s4;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -642,19 +643,22 @@ module vmt_track_engine
     end
   end
 
-  // The search takes each window base floored by 2^(r+1) with the bits below,
-  // and masks of the columns left of E and below each field edge.
+  // The search takes each window base floored by 2^(r+1), plus one, with the
+  // bits below, and masks of the columns left of E and below each field edge.
+  // The bits of that base above the column field are also registered plus
+  // one, so the column sums need only a short adder and a carry select.
   always_ff @(posedge clk) begin
     if (valid_s4) begin
       outer_ok_s5  <= outer_ok_s4;
       m2_dx7_s5    <= m2_pre7_s4 + m2_step7_s4;
       m1_row_ok_s5 <= m1_row_ok_s4;
       for (int win = 0; win < NUM_M1_WIN; win++) begin
-        m1_base_s5[win] <= m1_ext[win] >>> m1_shift[win];
-        m1_fine_s5[win] <= FINE_W'(m1_ext[win]) & FINE_W'((5'd1 << m1_shift[win]) - 5'd1);
+        m1_base_s5[win] <= m1_coarse[win];
+        m1_upper_next_s5[win] <= UPPER_W'(m1_coarse[win] >>> (COL_W + 1)) + UPPER_W'(1);
+        m1_fine_s5[win] <= FINE_W'(m1_ext_side[win]) & FINE_W'((5'd1 << m1_shift[win]) - 5'd1);
         m1_side_s5[win] <= below_mask(m1_ext_side[win] >>> m1_split_shift[win]);
         m1_high_s5[win] <= below_mask(m1_ext_high[win] >>> m1_split_shift[win]);
-        m1_low_s5[win]  <= below_mask(m1_ext_low[win] >>> m1_split_shift[win]);
+        m1_low_s5[win] <= below_mask(m1_ext_low[win] >>> m1_split_shift[win]);
       end
     end
   end
@@ -683,20 +687,21 @@ module vmt_track_engine
       .DX_W      (DX_W),
       .LIM_W     (LIM_W)
   ) u_m1_search (
-      .clk          (clk),
-      .eng_m1_valid (valid_s5),
-      .eng_m1_base  (m1_base_s5),
-      .eng_m1_fine  (m1_fine_s5),
-      .eng_m1_side  (m1_side_s5),
-      .eng_m1_high  (m1_high_s5),
-      .eng_m1_low   (m1_low_s5),
-      .eng_m1_scale (m1_scale),
-      .eng_m1_pads  (cand_m1_pads),
-      .eng_m1_row_ok(m1_row_ok_s5),
-      .m1_eng_found (m1_found),
-      .m1_eng_winner(m1_winner),
-      .m1_eng_column(m1_column),
-      .m1_eng_diff  (m1_diff)
+      .clk              (clk),
+      .eng_m1_valid     (valid_s5),
+      .eng_m1_base      (m1_base_s5),
+      .eng_m1_upper_next(m1_upper_next_s5),
+      .eng_m1_fine      (m1_fine_s5),
+      .eng_m1_side      (m1_side_s5),
+      .eng_m1_high      (m1_high_s5),
+      .eng_m1_low       (m1_low_s5),
+      .eng_m1_scale     (m1_scale),
+      .eng_m1_pads      (cand_m1_pads),
+      .eng_m1_row_ok    (m1_row_ok_s5),
+      .m1_eng_found     (m1_found),
+      .m1_eng_winner    (m1_winner),
+      .m1_eng_column    (m1_column),
+      .m1_eng_diff      (m1_diff)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

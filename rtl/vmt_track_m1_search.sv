@@ -13,16 +13,19 @@ module vmt_track_m1_search
     input logic clk,
 
     // Per window, 2X - E less the pad step (2c+1) * 2^(r+1) is split into a
-    // coarse part, floored by 2^(r+1), and the fine bits below it. The side
+    // coarse part, floored by 2^(r+1) and given plus one, and the fine bits
+    // below it. The coarse bits above the column field come again plus one
+    // for a carry select. The side
     // and the two field edges come as masks of the columns left of E, below
     // the upper edge and below the lower edge.
     input logic                                    eng_m1_valid,
     input logic [NUM_M1_WIN-1:0][        DX_W-1:0] eng_m1_base,
+    input logic [NUM_M1_WIN-1:0][NEAR_W-COL_W-2:0] eng_m1_upper_next,
     input logic [NUM_M1_WIN-1:0][             3:0] eng_m1_fine,
     input logic [NUM_M1_WIN-1:0][PADS_LARGE/2-1:0] eng_m1_side,
     input logic [NUM_M1_WIN-1:0][PADS_LARGE/2-1:0] eng_m1_high,
     input logic [NUM_M1_WIN-1:0][PADS_LARGE/2-1:0] eng_m1_low,
-    input logic [NUM_M1_WIN-1:0][  NUM_SCALES-1:0] eng_m1_scale,  // one-hot region
+    input logic [NUM_M1_WIN-1:0][  NUM_SCALES-1:0] eng_m1_scale,       // one-hot region
     input logic [NUM_M1_WIN-1:0][  PADS_LARGE-1:0] eng_m1_pads,
     input logic [NUM_M1_WIN-1:0][             1:0] eng_m1_row_ok,
 
@@ -130,12 +133,18 @@ module vmt_track_m1_search
 
   for (genvar win = 0; win < NUM_M1_WIN; win++) begin : g_win
     for (genvar col = 0; col < COLS; col++) begin : g_col
-      localparam int unsigned STEP = 2 * col + 1;
       logic lower_hit;
       logic upper_hit;
       logic hit;
 
-      assign coarse[win][col] = near_t'(eng_m1_base[win][NEAR_W-1:0]) + near_t'(STEP);
+      logic [COL_W:0] low;
+
+      assign low = {1'b0, eng_m1_base[win][COL_W:1]} + (COL_W + 1)'(col);
+      assign coarse[win][col] = {
+        low[COL_W] ? eng_m1_upper_next[win] : eng_m1_base[win][NEAR_W-1:COL_W+1],
+        low[COL_W-1:0],
+        eng_m1_base[win][0]
+      };
       assign lower_hit = eng_m1_pads[win][col] && eng_m1_row_ok[win][0];
       assign upper_hit = eng_m1_pads[win][COLS+col] && eng_m1_row_ok[win][1];
       assign hit = eng_m1_high[win][col] && !eng_m1_low[win][col] && (lower_hit || upper_hit);
