@@ -24,7 +24,8 @@ the free-running cycle stamp ``now``.
    identification array         vmt_ident and its evaluators
    candidate dispatcher         vmt_dispatch
    pad-map gatherer             vmt_gather
-   tracking pool                vmt_track_pool, vmt_track_engine, vmt_pt_lut
+   tracking pool                vmt_track_pool, vmt_track_engine,
+                                vmt_track_m1_search, vmt_pt_lut
    decision builder             vmt_decision
    control and spy              vmt_regs, vmt_spy
    ===========================  ==============================================
@@ -104,7 +105,7 @@ the budgets.
    list to first request and count word    7 + n
    dispatcher busy per crossing            n + 6
    last reply beat e to engine load        e + 3, with a free engine
-   engine load to result, 16 seeds         38 or 39
+   engine load to result, 16 seeds         39 or 40
    result to word                          none, the word leaves at t + L
    ======================================  =====================================
 
@@ -117,3 +118,69 @@ whatever is presented in the cycle it is ready. Results leave the pool oldest
 load first, so no result waits longer than the slowest engine. The pool and
 the gatherer refuse loads and writes while they are in reset and in the cycle
 after it.
+
+6 Tracking pool
+===============
+
+6.1 Engine pipeline
+-------------------
+
+Each engine issues at most one seed every two cycles, in the cycle parity that
+puts its pT lookup into the engine's table slot six cycles later. The table
+below lists the work of each stage for one seed. A seed issued in cycle s is
+looked up in cycle s + 6, and its pT value is merged in cycle s + 7.
+
+.. table:: Engine stages
+
+   =====  ====================================================================
+   Stage  Work
+   =====  ====================================================================
+   1      seed offsets from the M3 pad to every reference sector
+   2      M4 and M5 fields, M2 hits left and right of the seed, M1 rows
+   3      nearest M2 column on each side and the tie between them
+   4      extrapolation to M1 and the M1 column masks of each window
+   5      nearest M1 hit per window and side
+   6      nearest of the eight and the pT index
+   7      pT lookup in the engine's slot
+   8      top two and track count, result to the arbiter with the last seed
+   =====  ====================================================================
+
+Everything that depends only on the candidate is registered ahead of the
+seeds, to keep the shifters and the field limits off the seed paths. The field
+limits, the one-hot regions and the steps of the first seed are registered at
+the load, so the first seed can issue in the next cycle. The field edge tables
+of the M2, M4 and M5 columns and of the M1 and M2 rows follow in the cycle
+after the load, before the first seed reaches stage 2. Later seeds take their
+steps from a register filled in the idle cycle between two issues.
+
+A field test against such a table is the sign of one sum. Column c of a
+station is in the field when base + step(c) − limit − 1 < 0 and base +
+step(c) + limit ≥ 0, where base is the seed's offset to the sector. The M1
+test is reduced further to masks, because the M1 pad step (2c + 1)·2\ :sup:`r+1`
+lets the floored window base stand for the whole window. With q =
+floor((base + 2\ :sup:`r+1`) / 2\ :sup:`r+2`), column c lies below an edge
+exactly when c + q < 0.
+
+The nearer M2 column is chosen from the column numbers alone. The left column
+c\ :sub:`l` is taken when c\ :sub:`l` + c\ :sub:`r` + 1 ≥ −(base >> r\ :sub:`2`),
+which is the tie rule of the interface datasheet (section 8.3) for columns of
+one sector.
+
+6.2 Worst case
+--------------
+
+A candidate with all 16 M3 pads hit issues its last seed 30 cycles after its
+first, so its result follows the load by 39 or 40 cycles, depending on the
+cycle parity of the load. The figure is measured by test_worst_case of the
+track unit bench (``make test-unit``).
+
+6.3 pT table
+------------
+
+The table holds two banks in four copies, one per engine pair, and engine 2k
+reads copy k in even cycles and engine 2k + 1 in odd ones. Each copy and bank
+registers its own copy of the write from the register file, so the macros are
+written one cycle after ``regs_pool_pt_wr``. All copies write in the same
+cycle, so no lookup can see an entry in two states. The register file only
+writes the standby bank, and the pool checker asserts that no lookup reads the
+written bank in the cycle of the port write or in the cycle after it.
