@@ -115,6 +115,14 @@ module vmt_track_engine
     return value;
   endfunction
 
+  // top bits of the pad centre 2 ox + step
+  function automatic logic [X_TOP_W-1:0] centre_top(input logic [ORIGIN_W-1:0] origin,
+                                                    input bound_t step);
+    logic [POS_W-1:0] centre;
+    centre = (POS_W'(origin) << 1) + POS_W'(step);
+    return X_TOP_W'(centre >> (POS_W - X_TOP_W));
+  endfunction
+
   // step * 2^r under a one-hot r
   function automatic dx_t scale_up(input logic [STEP9_W-1:0] step,
                                    input logic [NUM_SCALES-1:0] scale);
@@ -334,10 +342,8 @@ module vmt_track_engine
               row, 3'(cand_geo[win].region)
           )) + bound_t'(m1_limit_y);
         end
-        // top bits of the pad centre 2 ox + (2c+1) * 2^r
         for (int col = 0; col < PADS_SMALL; col++) begin
-          m1_x_top[win][col] <= X_TOP_W'(((POS_W'(cand_geo[win].ox) << 1) + POS_W
-                                          '(step_at(col, m1_scale[win]))) >> (POS_W - X_TOP_W));
+          m1_x_top[win][col] <= centre_top(cand_geo[win].ox, step_at(col, m1_scale[win]));
         end
       end
       for (int col = 0; col < 8; col++) begin
@@ -685,7 +691,9 @@ module vmt_track_engine
   vmt_track_m1_search #(
       .NUM_SCALES(NUM_SCALES),
       .DX_W      (DX_W),
-      .LIM_W     (LIM_W)
+      .LIM_W     (LIM_W),
+      .FINE_W    (FINE_W),
+      .UPPER_W   (UPPER_W)
   ) u_m1_search (
       .clk              (clk),
       .eng_m1_valid     (valid_s5),

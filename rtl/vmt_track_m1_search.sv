@@ -8,20 +8,21 @@ module vmt_track_m1_search
 #(
     parameter int unsigned NUM_SCALES = 4,
     parameter int unsigned DX_W = 16,
-    parameter int unsigned LIM_W = 10
+    parameter int unsigned LIM_W = 10,
+    parameter int unsigned FINE_W = 4,
+    parameter int unsigned UPPER_W = 6
 ) (
     input logic clk,
 
     // Per window, 2X - E less the pad step (2c+1) * 2^(r+1) is split into a
     // coarse part, floored by 2^(r+1) and given plus one, and the fine bits
     // below it. The coarse bits above the column field come again plus one
-    // for a carry select. The side
-    // and the two field edges come as masks of the columns left of E, below
-    // the upper edge and below the lower edge.
+    // for a carry select. The side and the two field edges come as masks of
+    // the columns left of E, below the upper edge and below the lower edge.
     input logic                                    eng_m1_valid,
     input logic [NUM_M1_WIN-1:0][        DX_W-1:0] eng_m1_base,
-    input logic [NUM_M1_WIN-1:0][NEAR_W-COL_W-2:0] eng_m1_upper_next,
-    input logic [NUM_M1_WIN-1:0][             3:0] eng_m1_fine,
+    input logic [NUM_M1_WIN-1:0][     UPPER_W-1:0] eng_m1_upper_next,
+    input logic [NUM_M1_WIN-1:0][      FINE_W-1:0] eng_m1_fine,
     input logic [NUM_M1_WIN-1:0][PADS_LARGE/2-1:0] eng_m1_side,
     input logic [NUM_M1_WIN-1:0][PADS_LARGE/2-1:0] eng_m1_high,
     input logic [NUM_M1_WIN-1:0][PADS_LARGE/2-1:0] eng_m1_low,
@@ -136,13 +137,12 @@ module vmt_track_m1_search
       logic lower_hit;
       logic upper_hit;
       logic hit;
+      logic [COL_W:0] column_sum;
 
-      logic [COL_W:0] low;
-
-      assign low = {1'b0, eng_m1_base[win][COL_W:1]} + (COL_W + 1)'(col);
+      assign column_sum = {1'b0, eng_m1_base[win][COL_W:1]} + (COL_W + 1)'(col);
       assign coarse[win][col] = {
-        low[COL_W] ? eng_m1_upper_next[win] : eng_m1_base[win][NEAR_W-1:COL_W+1],
-        low[COL_W-1:0],
+        column_sum[COL_W] ? eng_m1_upper_next[win] : eng_m1_base[win][NEAR_W-1:COL_W+1],
+        column_sum[COL_W-1:0],
         eng_m1_base[win][0]
       };
       assign lower_hit = eng_m1_pads[win][col] && eng_m1_row_ok[win][0];
