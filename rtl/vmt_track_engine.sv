@@ -124,8 +124,8 @@ module vmt_track_engine
   endfunction
 
   // step * 2^r under a one-hot r
-  function automatic dx_t scale_up(input logic [STEP9_W-1:0] step,
-                                   input logic [NUM_SCALES-1:0] scale);
+  function automatic dx_t scale_step(input logic [STEP9_W-1:0] step,
+                                     input logic [NUM_SCALES-1:0] scale);
     dx_t value;
     value = '0;
     for (int region = 0; region < NUM_SCALES; region++) begin
@@ -596,8 +596,8 @@ module vmt_track_engine
   always_ff @(posedge clk) begin
     if (valid_s3) begin
       outer_ok_s4  <= outer_ok_s3 && (m2_has_left || m2_has_right);
-      m2_step9_s4  <= scale_up(m2_take_left ? m2_step9_left : m2_step9_right, m2_scale);
-      m2_step7_s4  <= scale_up(STEP9_W'(m2_take_left ? m2_step7_left : m2_step7_right), m2_scale);
+      m2_step9_s4  <= scale_step(m2_take_left ? m2_step9_left : m2_step9_right, m2_scale);
+      m2_step7_s4  <= scale_step(STEP9_W'(m2_take_left ? m2_step7_left : m2_step7_right), m2_scale);
       m2_pre7_s4   <= m2_pre7_s3;
       m1_row_ok_s4 <= m1_row_ok_s3;
       for (int win = 0; win < NUM_M1_WIN; win++) begin
