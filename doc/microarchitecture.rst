@@ -180,7 +180,8 @@ track unit bench (``make test-unit``).
 The table holds two banks in four copies, one per engine pair, and engine 2k
 reads copy k in even cycles and engine 2k + 1 in odd ones. Each copy and bank
 registers its own copy of the write from the register file, so the macros are
-written one cycle after ``regs_pool_pt_wr``. All copies write in the same
+written one cycle after ``regs_pool_pt_wr``. Synthesis merges the four copies
+of a bank into one register, which drives the sixteen macros of that bank. All copies write in the same
 cycle, so no lookup can see an entry in two states. The register file only
 writes the standby bank, and the pool checker asserts that no lookup reads the
 written bank in the cycle of the port write or in the cycle after it.

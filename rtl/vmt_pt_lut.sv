@@ -77,8 +77,10 @@ module vmt_pt_lut
       logic [     WORD_W-1:0] write_data;
 
       // Every copy and bank registers its own write one cycle late, to keep
-      // the fanout of the register file flops off the macro pins. All copies
-      // write in the same cycle, so no lookup can see one entry in two states.
+      // the fanout of the register file flops off the macro pins. Synthesis
+      // may merge the four copies of a bank into one register, which then
+      // drives sixteen macros. All copies write in the same cycle, so no
+      // lookup can see one entry in two states.
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           ram_write <= 1'b0;
