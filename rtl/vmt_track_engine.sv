@@ -692,6 +692,7 @@ module vmt_track_engine
       .NUM_SCALES(NUM_SCALES),
       .DX_W      (DX_W),
       .LIM_W     (LIM_W),
+      .COL_W     (COL_W),
       .FINE_W    (FINE_W),
       .UPPER_W   (UPPER_W)
   ) u_m1_search (

@@ -9,6 +9,7 @@ module vmt_track_m1_search
     parameter int unsigned NUM_SCALES = 4,
     parameter int unsigned DX_W = 16,
     parameter int unsigned LIM_W = 10,
+    parameter int unsigned COL_W = 4,
     parameter int unsigned FINE_W = 4,
     parameter int unsigned UPPER_W = 6
 ) (
@@ -31,15 +32,14 @@ module vmt_track_m1_search
     input logic [NUM_M1_WIN-1:0][             1:0] eng_m1_row_ok,
 
     // nearest hit per window and side one cycle later, and the winner
-    output logic                                     m1_eng_found,
-    output logic        [2*NUM_M1_WIN-1:0]           m1_eng_winner,
-    output logic        [2*NUM_M1_WIN-1:0][     3:0] m1_eng_column,
-    output logic signed [2*NUM_M1_WIN-1:0][DX_W-1:0] m1_eng_diff
+    output logic                                      m1_eng_found,
+    output logic        [2*NUM_M1_WIN-1:0]            m1_eng_winner,
+    output logic        [2*NUM_M1_WIN-1:0][COL_W-1:0] m1_eng_column,
+    output logic signed [2*NUM_M1_WIN-1:0][ DX_W-1:0] m1_eng_diff
 );
 
   localparam int unsigned MAG_W = LIM_W;
   localparam int unsigned NEAR_W = LIM_W + 1;  // 2X - E of a window within reach
-  localparam int unsigned COL_W = 4;
   localparam int unsigned COLS = PADS_LARGE / 2;
   localparam int unsigned NUM_CAND = 2 * NUM_M1_WIN;  // left and right per window
   localparam int unsigned KEY_W = MAG_W + 4;
