@@ -190,9 +190,11 @@ the marker that recovery needs, so it is kept.
 A marker is a word with flag1 = 1 and flag0 equal to bit 0 of RESTART_ID.
 After an erroneous pop, reading stops and every lane hunts: a lane whose head
 is not a marker pops it (one word per cycle), and a lane that is empty drops
-incoming words that are not markers. A lane whose FIFO holds 16 words while
-its head is a marker pops that marker and hunts again, so that all lanes meet
-at a later common marker.
+incoming words that are not markers. A lane whose head is a marker keeps it,
+also when its FIFO holds 16 words. It gives the marker up only where a word
+would otherwise be lost: when a word is taken while its FIFO holds 16 words,
+its head is a marker and not every lane's head is a marker, that marker is
+popped in the same cycle, the word is stored, and the lane hunts again.
 
 Let c be the first cycle in which every lane's head is a marker. The restart
 pop is in cycle c + 4, so the marker that completes the set, taken in cycle
@@ -211,11 +213,21 @@ uses the same procedure, with the FIFOs emptied.
 
 With a single fault and identifiers that follow the front end's counter,
 recovery loses at most 128 crossings when the words of one crossing arrive
-within 140 cycles of each other. At the full skew a lane 15 crossings ahead
-holds 16 words, so a duplicated word on it overflows the FIFO, and that fault
-can cost up to 141 crossings. Two faults can defeat the marker rule: a false
-marker with the restart parity met while hunting restarts that lane
-misaligned, and the error is seen about 128 crossings later.
+within 140 cycles of each other. At the full skew of section 2.1 this still
+holds for flag errors, dropped words and a duplicated word on a lane that
+holds at most 15 words at a pop, and the lanes of a first start meet at the
+first marker crossing whose words all arrive after hunting began.
+
+Beyond 140 cycles a lane can hold 16 words at a pop, and a duplicated word on
+it overflows its FIFO. The overflow is an error at the next pop p. When the
+duplicate itself is the word lost, the lane is intact. Otherwise the word lost
+is crossing p + 15 and the duplicate stays in the FIFO ahead of it, so a
+restart at a marker of crossings p + 1 to p + 15 leaves that lane misaligned
+or without its marker, and the fault can cost up to 143 crossings.
+
+Two faults can defeat the marker rule: a false marker with the restart parity
+met while hunting restarts that lane misaligned, and the error is seen about
+128 crossings later.
 
 4.4 Release order and declared gaps
 -----------------------------------
