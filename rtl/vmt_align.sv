@@ -141,6 +141,35 @@ module vmt_align
   end
 
   // ==========================================================================
+  // Head summaries
+  // ==========================================================================
+  // The 56-lane trees see the registered heads alone. The counter and
+  // RESTART_ID only pick among their results, which keeps both off the trees
+  // that feed every lane's pop.
+  logic [NUM_LANES-1:0] head_flag0;
+  logic [NUM_LANES-1:0] head_flag1;
+  logic                 any_empty;
+  logic                 any_overflow;
+  logic                 any_flag0_set;
+  logic                 any_flag0_clear;
+  logic                 any_flag1_set;
+  logic                 any_flag1_clear;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      head_flag0[lane] = fifo_head[lane].flag0;
+      head_flag1[lane] = fifo_head[lane].flag1;
+    end
+  end
+
+  assign any_empty       = |fifo_empty;
+  assign any_overflow    = |overflow_q;
+  assign any_flag0_set   = |head_flag0;
+  assign any_flag0_clear = !(&head_flag0);
+  assign any_flag1_set   = |head_flag1;
+  assign any_flag1_clear = !(&head_flag1);
+
+  // ==========================================================================
   // Markers
   // ==========================================================================
   logic [NUM_LANES-1:0] head_marker;
@@ -155,7 +184,8 @@ module vmt_align
     end
   end
 
-  assign all_marker = &head_marker;
+  assign all_marker = !any_empty && !any_flag1_clear &&
+      (restart_id[0] ? !any_flag0_clear : !any_flag0_set);
 
   // ==========================================================================
   // Pop schedule
@@ -212,23 +242,51 @@ module vmt_align
   // Sync check
   // ==========================================================================
   logic [     ID_W-1:0] xing_id;
+  logic [          1:0] bank_at_id;
+  logic [          1:0] bank_after_id;
+  logic                 restart_parity_q;
+  logic                 expect_flag0;
   logic                 xing_is_restart;
   logic                 xing_near_restart;
   logic [NUM_LANES-1:0] lane_error;
   logic                 sync_error;
 
   assign xing_id = restart_pop ? restart_id : id_q;
-  assign xing_is_restart = (xing_id == restart_id);
-  assign xing_near_restart = xing_is_restart || (xing_id == restart_id - ID_W'(1));
+
+  // Both banks are compared with the counter and the active one picked last,
+  // to keep the bank select off the restart identifier that every lane sees.
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      bank_at_id[bank]    = (id_q == regs_align_cfg_bank[bank].restart_id);
+      bank_after_id[bank] = (id_q + ID_W'(1) == regs_align_cfg_bank[bank].restart_id);
+    end
+  end
+
+  // No commit lands in the wait, so the parity registered in the cycle before
+  // a restart pop is that of the pop itself.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_parity_q <= 1'b0;
+    end else begin
+      restart_parity_q <= restart_id[0];
+    end
+  end
+
+  assign expect_flag0 = restart_pop ? restart_parity_q : id_q[0];
+  assign xing_is_restart = restart_pop || bank_at_id[regs_align_active_bank];
+  assign xing_near_restart = xing_is_restart || bank_after_id[regs_align_active_bank];
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       lane_error[lane] = fifo_empty[lane] || overflow_q[lane] ||
-          (fifo_head[lane].flag0 != xing_id[0]) || (fifo_head[lane].flag1 != xing_is_restart);
+          (fifo_head[lane].flag0 != expect_flag0) || (fifo_head[lane].flag1 != xing_is_restart);
     end
   end
 
-  assign sync_error = link_pop && (|lane_error);
+  // an empty lane is an error, so the flags of empty heads never decide
+  assign sync_error = link_pop && (any_empty || any_overflow ||
+      (expect_flag0 ? any_flag0_clear : any_flag0_set) ||
+      (xing_is_restart ? any_flag1_clear : any_flag1_set));
 
   // ==========================================================================
   // Release order
@@ -256,7 +314,7 @@ module vmt_align
           fifo_write[lane] = hunting && sec_valid[lane] &&
               !(fifo_empty[lane] && !incoming_marker[lane]);
           fifo_pop[lane] = hunting && !fifo_empty[lane] &&
-              (!head_marker[lane] || (fifo_full[lane] && !all_marker));
+              (!head_marker[lane] || (fifo_full[lane] && sec_valid[lane] && !all_marker));
         end
         ST_WAIT: begin
           fifo_write[lane] = sec_valid[lane];
