@@ -31,10 +31,10 @@ module vmt_lane_fifo
   // ==========================================================================
   // Storage
   // ==========================================================================
-  // The oldest word sits in head_q and the rest in mem, which has one slot
-  // more than it can ever hold. An arriving word is therefore written into
-  // mem[wr_ptr_q] unconditionally, and the pop only moves pointers, which
-  // keeps the late pop decision off the 288 storage enables.
+  // The oldest word sits in head_q and the rest in mem, which never holds
+  // more than 15 of them. The slot at wr_ptr_q is therefore always free and is
+  // written in every cycle, which keeps the lane inputs and the late pop
+  // decision off the storage enables. A word counts only once wr_ptr_q moves on.
   lane_word_t               mem          [LANE_FIFO_DEPTH];
   lane_word_t               head_q;
   logic                     head_valid_q;
@@ -49,9 +49,7 @@ module vmt_lane_fifo
   assign full  = full_q;
 
   always_ff @(posedge clk) begin
-    if (wr_valid) begin
-      mem[wr_ptr_q] <= wr_word;
-    end
+    mem[wr_ptr_q] <= wr_word;
   end
 
   // ==========================================================================

@@ -27,8 +27,11 @@ module vmt_align_chk
     input logic [NUM_LANES-1:0][FIFO_COUNT_W-1:0] fifo_count,
     input logic                                   fifo_flush,
     input logic [NUM_LANES-1:0]                   overflow_q,
+    input logic [NUM_LANES-1:0]                   head_marker,
+    input logic                                   all_marker,
 
     // sequencer
+    input logic hunting,
     input logic in_read,
     input logic in_inject,
     input logic stopped,
@@ -52,6 +55,15 @@ module vmt_align_chk
   // ==========================================================================
   // Lane FIFOs
   // ==========================================================================
+  logic [NUM_LANES-1:0][FIFO_COUNT_W-1:0] count_expect;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      count_expect[lane] = fifo_count[lane] +
+          FIFO_COUNT_W'(fifo_write[lane] && !fifo_overflow[lane]) - FIFO_COUNT_W'(fifo_pop[lane]);
+    end
+  end
+
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     a_fifo_count_max :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -71,7 +83,38 @@ module vmt_align_chk
 
     a_fifo_flush_empties :
     assert property (@(posedge clk) disable iff (!rst_n) fifo_flush |=> fifo_empty[lane]);
+
+    a_fifo_empty_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fifo_empty[lane] == (fifo_count[lane] == '0));
+
+    a_fifo_full_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fifo_full[lane] == (fifo_count[lane] == FIFO_COUNT_W'(LANE_FIFO_DEPTH)));
+
+    a_fifo_count_step :
+    assert property (@(posedge clk) disable iff (!rst_n) !fifo_flush |=> (fifo_count[lane] == $past(
+        count_expect[lane]
+    )));
+
+    // a hunting lane keeps its marker unless a word would be lost
+    a_marker_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (hunting && head_marker[lane] && !(fifo_full[lane] && fifo_write[lane] && !all_marker)) |->
+        !fifo_pop[lane]);
+
+    a_marker_given_up :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (hunting && head_marker[lane] && fifo_full[lane] && fifo_write[lane] && !all_marker) |->
+        (fifo_pop[lane] && !fifo_overflow[lane]));
+
+    a_hunt_pops_other_heads :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (hunting && !fifo_empty[lane] && !head_marker[lane]) |-> fifo_pop[lane]);
   end
+
+  a_all_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) all_marker == (&head_marker));
 
   // ==========================================================================
   // Pop cadence
