@@ -117,3 +117,55 @@ whatever is presented in the cycle it is ready. Results leave the pool oldest
 load first, so no result waits longer than the slowest engine. The pool and
 the gatherer refuse loads and writes while they are in reset and in the cycle
 after it.
+
+6 Alignment unit
+================
+
+6.1 Lane FIFOs
+--------------
+
+Every lane FIFO keeps its oldest word in a head register and the words behind
+it in a flop array of 16 slots, which never holds more than 15 of them. The
+slot at the write pointer is therefore always free, and it is written with the
+lane input in every cycle. The word counts as taken only when the write pointer
+moves past it, so the lane inputs reach the storage through the slot decoder
+alone. A word taken while the FIFO is empty, or while only the head is held
+and popped, is loaded straight into the head register, which keeps the rule
+that a word taken in cycle w can be popped from w + 1.
+
+The registers of one lane FIFO are listed below.
+
+.. table:: Lane FIFO registers
+
+   ============  =======  ================================================
+   Register      Bits     Content
+   ============  =======  ================================================
+   head_q        18       oldest word
+   head_valid_q  1        head_q holds a word
+   mem           16 x 18  words behind the head
+   wr_ptr_q      4        next free slot
+   rd_ptr_q      4        slot of the word behind the head
+   count_q       5        words held, head included
+   full_q        1        count_q equals 16
+   ============  =======  ================================================
+
+Every register of the FIFO is given a next value with and without a pop, and
+the pop only selects between them, because the pop is the last signal of the
+cycle to settle.
+
+6.2 Pop decision
+----------------
+
+The sync check and the marker test read registers only. Six terms are reduced
+over the 56 head registers and flags: any lane empty, any lane overflowed, and
+for each flag, any head with it set and any with it clear. The expected flags
+then pick among these terms. Flag0 is bit 0 of the counter, or at a restart pop
+bit 0 of RESTART_ID registered in the cycle before, which is exact because no
+commit lands in the wait. Flag1 comes from comparing the counter with the
+RESTART_ID of both banks, the active bank being picked after the comparison.
+The same terms give the test that every head is a marker. Only a lane whose
+head carries flag1 at a pop near RESTART_ID needs the result of the 56-lane
+check to decide its own pop.
+
+``make synth`` reports a worst slack before repair of +236.7 ps at 2,500 ps for
+the endpoints of ``u_align`` (ideal clocks, slow corner).

@@ -5,7 +5,9 @@
 
 module vmt_align
   import vmt_pkg::*;
-(
+#(
+    localparam int unsigned NUM_BANKS = 2
+) (
     input logic            clk,
     input logic            rst_n,
     input logic [TS_W-1:0] now,
@@ -15,10 +17,10 @@ module vmt_align
     input lane_word_t [NUM_LANES-1:0] sec_data,
 
     // configuration
-    input cfg_bank_t [1:0] regs_align_cfg_bank,
-    input logic            regs_align_active_bank,
-    input logic            regs_align_active_lut_bank,
-    input logic            regs_align_enable,
+    input cfg_bank_t [NUM_BANKS-1:0] regs_align_cfg_bank,
+    input logic                      regs_align_active_bank,
+    input logic                      regs_align_active_lut_bank,
+    input logic                      regs_align_enable,
 
     // decision ring
     input logic [NUM_IDS-1:0] dec_align_open,
@@ -49,12 +51,14 @@ module vmt_align
     {(NUM_IDS - RESTART_WINDOW) {1'b0}}, {RESTART_WINDOW{1'b1}}
   };
 
-  typedef enum logic [2:0] {
-    ST_IDLE   = 3'd0,
-    ST_HUNT   = 3'd1,
-    ST_WAIT   = 3'd2,
-    ST_READ   = 3'd3,
-    ST_INJECT = 3'd4
+  localparam int unsigned STATE_W = 3;
+
+  typedef enum logic [STATE_W-1:0] {
+    ST_IDLE   = STATE_W'(0),
+    ST_HUNT   = STATE_W'(1),
+    ST_WAIT   = STATE_W'(2),
+    ST_READ   = STATE_W'(3),
+    ST_INJECT = STATE_W'(4)
   } align_state_e;
 
   // ==========================================================================
@@ -242,8 +246,8 @@ module vmt_align
   // Sync check
   // ==========================================================================
   logic [     ID_W-1:0] xing_id;
-  logic [          1:0] bank_at_id;
-  logic [          1:0] bank_after_id;
+  logic [NUM_BANKS-1:0] bank_at_id;
+  logic [NUM_BANKS-1:0] bank_after_id;
   logic                 restart_parity_q;
   logic                 expect_flag0;
   logic                 xing_is_restart;
@@ -253,10 +257,10 @@ module vmt_align
 
   assign xing_id = restart_pop ? restart_id : id_q;
 
-  // Both banks are compared with the counter and the active one picked last,
-  // to keep the bank select off the restart identifier that every lane sees.
+  // Both banks are compared with the counter and the active bank is picked
+  // after, so the comparison does not wait for the bank select.
   always_comb begin
-    for (int bank = 0; bank < 2; bank++) begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
       bank_at_id[bank]    = (id_q == regs_align_cfg_bank[bank].restart_id);
       bank_after_id[bank] = (id_q + ID_W'(1) == regs_align_cfg_bank[bank].restart_id);
     end

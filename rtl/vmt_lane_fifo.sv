@@ -31,10 +31,10 @@ module vmt_lane_fifo
   // ==========================================================================
   // Storage
   // ==========================================================================
-  // The oldest word sits in head_q and the rest in mem, which never holds
-  // more than 15 of them. The slot at wr_ptr_q is therefore always free and is
-  // written in every cycle, which keeps the lane inputs and the late pop
-  // decision off the storage enables. A word counts only once wr_ptr_q moves on.
+  // The oldest word sits in head_q and the rest in mem, which never holds more
+  // than 15 of them. The slot at wr_ptr_q is therefore always free and is
+  // written in every cycle, which keeps the lane inputs and the pop off the
+  // storage enables. A word counts only once wr_ptr_q moves past it.
   lane_word_t               mem          [LANE_FIFO_DEPTH];
   lane_word_t               head_q;
   logic                     head_valid_q;
