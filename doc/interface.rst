@@ -192,7 +192,7 @@ After an erroneous pop, reading stops and every lane hunts: a lane whose head
 is not a marker pops it (one word per cycle), and a lane that is empty drops
 incoming words that are not markers. A lane whose head is a marker keeps it,
 also when its FIFO holds 16 words. It gives the marker up only where a word
-would otherwise be lost: when a word is taken while its FIFO holds 16 words,
+would otherwise be lost. When a word is taken while its FIFO holds 16 words,
 its head is a marker and not every lane's head is a marker, that marker is
 popped in the same cycle, the word is stored, and the lane hunts again.
 

@@ -156,9 +156,10 @@ cycle to settle.
 6.2 Pop decision
 ----------------
 
-The sync check and the marker test read registers only. Six terms are reduced
-over the 56 head registers and flags: any lane empty, any lane overflowed, and
-for each flag, any head with it set and any with it clear. The expected flags
+The sync check and the marker test start from registers only. Six terms are
+reduced over the 56 lanes from the head registers and overflow flags: any lane
+empty, any lane overflowed, and for each flag, any head with it set and any
+with it clear. The expected flags
 then pick among these terms. Flag0 is bit 0 of the counter, or at a restart pop
 bit 0 of RESTART_ID registered in the cycle before, which is exact because no
 commit lands in the wait. Flag1 comes from comparing the counter with the

@@ -322,8 +322,8 @@ module vmt_align
         end
         ST_WAIT: begin
           fifo_write[lane] = sec_valid[lane];
-          fifo_pop[lane] = restart_fail || (restart_pop && !fifo_empty[lane] &&
-              !(sync_error && fifo_head[lane].flag1 && xing_near_restart));
+          fifo_pop[lane] = !fifo_empty[lane] && (restart_fail ||
+              (restart_pop && !(sync_error && fifo_head[lane].flag1 && xing_near_restart)));
         end
         ST_READ: begin
           fifo_write[lane] = sec_valid[lane];
