@@ -124,14 +124,16 @@ after it.
 6.1 Lane FIFOs
 --------------
 
-Every lane FIFO keeps its oldest word in a head register and the words behind
-it in a flop array of 16 slots, which never holds more than 15 of them. The
-slot at the write pointer is therefore always free, and it is written with the
-lane input in every cycle. The word counts as taken only when the write pointer
-moves past it, so the lane inputs reach the storage through the slot decoder
-alone. A word taken while the FIFO is empty, or while only the head is held
-and popped, is loaded straight into the head register, which keeps the rule
-that a word taken in cycle w can be popped from w + 1.
+Every lane FIFO is a flop array of 17 slots for its 16 words, so the slot at
+the write pointer is always free. That slot is written with the lane input in
+every cycle, and the word counts as taken only when the write pointer moves
+past it. The lane inputs therefore reach the storage through the slot decoder
+alone, and no storage enable depends on the pop. The head word is read from
+the slot at the read pointer, while its two flags are also held in registers
+of their own, loaded from the next slot or from the arriving word. A word
+taken while the FIFO is empty, or while only the head is held and popped,
+loads these flags at once, which keeps the rule that a word taken in cycle w
+can be popped from w + 1.
 
 The registers of one lane FIFO are listed below.
 
@@ -140,12 +142,14 @@ The registers of one lane FIFO are listed below.
    ============  =======  ================================================
    Register      Bits     Content
    ============  =======  ================================================
-   head_q        18       oldest word
-   head_valid_q  1        head_q holds a word
-   mem           16 x 18  words behind the head
-   wr_ptr_q      4        next free slot
-   rd_ptr_q      4        slot of the word behind the head
-   count_q       5        words held, head included
+   mem           17 x 18  words held, oldest at rd_ptr_q
+   head_flag0_q  1        flag0 of the head word
+   head_flag1_q  1        flag1 of the head word
+   head_valid_q  1        a head word is held
+   wr_ptr_q      5        free slot
+   rd_ptr_q      5        slot of the head word
+   rd_next_q     5        slot after rd_ptr_q
+   count_q       5        words held
    full_q        1        count_q equals 16
    ============  =======  ================================================
 
@@ -157,16 +161,15 @@ cycle to settle.
 ----------------
 
 The sync check and the marker test start from registers only. Six terms are
-reduced over the 56 lanes from the head registers and overflow flags: any lane
-empty, any lane overflowed, and for each flag, any head with it set and any
-with it clear. The expected flags
-then pick among these terms. Flag0 is bit 0 of the counter, or at a restart pop
-bit 0 of RESTART_ID registered in the cycle before, which is exact because no
-commit lands in the wait. Flag1 comes from comparing the counter with the
-RESTART_ID of both banks, the active bank being picked after the comparison.
-The same terms give the test that every head is a marker. Only a lane whose
-head carries flag1 at a pop near RESTART_ID needs the result of the 56-lane
-check to decide its own pop.
+reduced over the 56 lanes from the head flag registers and overflow flags: any
+lane empty, any lane overflowed, and for each flag, any head with it set and
+any with it clear. The expected flags then pick among these terms. Flag0 is
+bit 0 of the counter, or at a restart pop bit 0 of RESTART_ID registered in
+the cycle before, which is exact because no commit lands in the wait. Flag1
+comes from comparing the counter with the RESTART_ID of both banks, the active
+bank being picked after the comparison. The same terms give the test that
+every head is a marker. Only a lane whose head carries flag1 at a pop near
+RESTART_ID needs the result of the 56-lane check to decide its own pop.
 
 ``make synth`` reports a worst slack before repair of +236.7 ps at 2,500 ps for
 the endpoints of ``u_align`` (ideal clocks, slow corner).
