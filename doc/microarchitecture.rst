@@ -171,5 +171,5 @@ bank being picked after the comparison. The same terms give the test that
 every head is a marker. Only a lane whose head carries flag1 at a pop near
 RESTART_ID needs the result of the 56-lane check to decide its own pop.
 
-``make synth`` reports a worst slack before repair of +236.7 ps at 2,500 ps for
+``make synth`` reports a worst slack before repair of +176.6 ps at 2,500 ps for
 the endpoints of ``u_align`` (ideal clocks, slow corner).
