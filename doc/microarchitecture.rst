@@ -119,10 +119,66 @@ load first, so no result waits longer than the slowest engine. The pool and
 the gatherer refuse loads and writes while they are in reset and in the cycle
 after it.
 
-6 Tracking pool
+6 Alignment unit
+================
+
+6.1 Lane FIFOs
+--------------
+
+Every lane FIFO is a flop array of 17 slots for its 16 words, so the slot at
+the write pointer is always free. That slot is written with the lane input in
+every cycle, and the word counts as taken only when the write pointer moves
+past it. The lane inputs therefore reach the storage through the slot decoder
+alone, and no storage enable depends on the pop. The head word is read from
+the slot at the read pointer, while its two flags are also held in registers
+of their own, loaded from the next slot or from the arriving word. A word
+taken while the FIFO is empty, or while only the head is held and popped,
+loads these flags at once, which keeps the rule that a word taken in cycle w
+can be popped from w + 1.
+
+The registers of one lane FIFO are listed below.
+
+.. table:: Lane FIFO registers
+
+   ============  =======  ================================================
+   Register      Bits     Content
+   ============  =======  ================================================
+   mem           17 x 18  words held, oldest at rd_ptr_q
+   head_flag0_q  1        flag0 of the head word
+   head_flag1_q  1        flag1 of the head word
+   head_valid_q  1        a head word is held
+   wr_ptr_q      5        free slot
+   rd_ptr_q      5        slot of the head word
+   rd_next_q     5        slot after rd_ptr_q
+   count_q       5        words held
+   full_q        1        count_q equals 16
+   ============  =======  ================================================
+
+Every register of the FIFO is given a next value with and without a pop, and
+the pop only selects between them, because the pop is the last signal of the
+cycle to settle.
+
+6.2 Pop decision
+----------------
+
+The sync check and the marker test start from registers only. Six terms are
+reduced over the 56 lanes from the head flag registers and overflow flags: any
+lane empty, any lane overflowed, and for each flag, any head with it set and
+any with it clear. The expected flags then pick among these terms. Flag0 is
+bit 0 of the counter, or at a restart pop bit 0 of RESTART_ID registered in
+the cycle before, which is exact because no commit lands in the wait. Flag1
+comes from comparing the counter with the RESTART_ID of both banks, the active
+bank being picked after the comparison. The same terms give the test that
+every head is a marker. Only a lane whose head carries flag1 at a pop near
+RESTART_ID needs the result of the 56-lane check to decide its own pop.
+
+``make synth`` reports a worst slack before repair of +176.6 ps at 2,500 ps for
+the endpoints of ``u_align`` (ideal clocks, slow corner).
+
+7 Tracking pool
 ===============
 
-6.1 Engine pipeline
+7.1 Engine pipeline
 -------------------
 
 Each engine issues at most one seed every two cycles, in the cycle parity that
@@ -166,7 +222,7 @@ c\ :sub:`l` is taken when c\ :sub:`l` + c\ :sub:`r` + 1 ≥ −(base >> r\ :sub:
 which is the tie rule of the interface datasheet (section 8.3) for columns of
 one sector.
 
-6.2 Worst case
+7.2 Worst case
 --------------
 
 A candidate with all 16 M3 pads hit issues its last seed 30 cycles after its
@@ -174,14 +230,14 @@ first, so its result follows the load by 39 or 40 cycles, depending on the
 cycle parity of the load. The figure is measured by test_worst_case of the
 track unit bench (``make test-unit``).
 
-6.3 pT table
+7.3 pT table
 ------------
 
 The table holds two banks in four copies, one per engine pair, and engine 2k
 reads copy k in even cycles and engine 2k + 1 in odd ones. Each copy and bank
 registers its own copy of the write from the register file, so the macros are
 written one cycle after ``regs_pool_pt_wr``. Synthesis merges the four copies
-of a bank into one register, which drives the sixteen macros of that bank. All copies write in the same
-cycle, so no lookup can see an entry in two states. The register file only
+of a bank into one register, which drives the sixteen macros of that bank.
+All copies write in the same cycle, so no lookup can see an entry in two states. The register file only
 writes the standby bank, and the pool checker asserts that no lookup reads the
 written bank in the cycle of the port write or in the cycle after it.
