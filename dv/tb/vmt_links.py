@@ -41,6 +41,8 @@ class LaneDriver:
     Faults are keyed by (lane, serial): 'flip0', 'flip1', 'drop', 'dup',
     'extra' and ('early', k) for a word k cycles ahead of its phase.
     silent[lane] = (first, last) serials that a lane does not send.
+    lane_jitter[lane] = (low, high) replaces the jitter range of one lane, or is
+    a function of the serial returning that range.
     """
 
     def __init__(self, traffic, front_end, seed, base, skew=140, jitter=2, phases=None):
@@ -54,6 +56,7 @@ class LaneDriver:
         self.faults = {}
         self.lane_shift = {}
         self.silent = {}
+        self.lane_jitter = {}
         self.schedule = {}
         self.next_serial = 0
         self.enabled = True
@@ -70,7 +73,9 @@ class LaneDriver:
                 continue
             fault = self.faults.get((lane, serial))
             cycle = self.serial_time(serial) + self.phases[lane]
-            cycle += self.rng.randint(-self.jitter, self.jitter)
+            span = self.lane_jitter.get(lane, (-self.jitter, self.jitter))
+            low, high = span(serial) if callable(span) else span
+            cycle += self.rng.randint(low, high)
             if isinstance(fault, tuple) and fault[0] == 'early':
                 cycle -= fault[1]
             ident = self.front_end.fe_id(serial)
@@ -227,3 +232,43 @@ class Responder:
                 data |= beat << (32 * lane)
                 self.replies_sent += 1
         return valid, data
+
+
+# =============================================================================
+# Skew at the limit of the port contract
+# =============================================================================
+
+LEAD_LANE = 3
+LAG_LANE = 50
+JITTER = 2
+
+
+def outer_phases(seed, skew):
+    """Lead and lag lanes skew cycles apart, every other lane between them."""
+    rng = random.Random(seed)
+    phases = [rng.randint(3 * JITTER, skew - JITTER) for _ in range(NUM_LANES)]
+    phases[LEAD_LANE] = JITTER
+    phases[LAG_LANE] = skew + JITTER
+    return phases
+
+
+def marker_jitter(front_end):
+    """Late on a marker crossing and early on the 15 after, on both outer lanes.
+
+    The lead lane then holds 16 words a few cycles before the lag lane's marker
+    arrives, while every crossing still spans exactly the skew.
+    """
+    def span(serial):
+        after = (front_end.fe_id(serial) - front_end.restart_id) % 128
+        if after == 0:
+            return (JITTER, JITTER)
+        if after <= 15:
+            return (-JITTER, -JITTER)
+        return (0, 0)
+    return span
+
+
+def hold_skew(lanes, at_markers=True):
+    span = marker_jitter(lanes.front_end) if at_markers else (0, 0)
+    lanes.lane_jitter[LEAD_LANE] = span
+    lanes.lane_jitter[LAG_LANE] = span
