@@ -564,8 +564,14 @@ class VmtModel:
             # pops stay at least one crossing apart
             self.restart_pop = max(cycle + START_WAIT - 1, self.last_pop + 10)
             return
-        for fifo in self.fifos:
-            if fifo and (not is_marker(fifo[0], restart_id) or len(fifo) == FIFO_DEPTH):
+        # a full lane keeps its marker until a word would be lost, then gives it up
+        arriving = {lane for lane, _ in self.lane_words}
+        for lane, fifo in enumerate(self.fifos):
+            if not fifo:
+                continue
+            if not is_marker(fifo[0], restart_id):
+                fifo.popleft()
+            elif len(fifo) == FIFO_DEPTH and lane in arriving:
                 fifo.popleft()
 
     def _restart(self, cycle):
@@ -582,6 +588,10 @@ class VmtModel:
             for fifo in self.fifos:
                 if fifo:
                     fifo.popleft()
+
+            # words lost in the wait no longer matter once the lanes hunt again,
+            # so they do not fail the next restart pop
+            self.lane_overflow = [False] * NUM_LANES
             self.state = 'hunt'
             return
         self.state = 'read'
