@@ -15,7 +15,8 @@ sys.path.insert(0, os.path.join(HERE, '..', 'tb'))
 
 import vmt_algo  # noqa: E402
 import vmt_geometry  # noqa: E402
-from vmt_links import FrontEnd, LaneDriver, Responder  # noqa: E402
+from vmt_links import (FrontEnd, LaneDriver, Responder, LEAD_LANE, LAG_LANE,  # noqa: E402
+                       outer_phases, hold_skew)
 from vmt_model import (VmtModel, unpack_decision, RESYNC, SYNC, TIMEOUT, MISSING, LATE,  # noqa: E402
                        MISMATCH, OVERFLOW, REG)
 from vmt_traffic import Traffic  # noqa: E402
@@ -213,6 +214,81 @@ def test_jitter_never_causes_sync():
     bench.run(20000)
     assert bench.words
     assert not any((x.word >> 24) & 1 for _, x in bench.words)
+
+
+# =============================================================================
+# Full lane skew
+# =============================================================================
+
+def full_skew_bench(seed, at_markers=True):
+    bench = Bench(seed=seed, plan=lambda n: {'empty': True}, phases=outer_phases(seed, 150),
+                  jitter=2)
+    hold_skew(bench.lanes, at_markers=at_markers)
+    return bench
+
+
+def fault_loss(bench):
+    """Crossings without a word from the first SYNC word to the last restart, or None."""
+    words = [x for _, x in bench.words]
+    sync = [k for k, x in enumerate(words) if (x.word >> 24) & 1]
+    if not sync:
+        return None
+    restart = [k for k in range(sync[-1] + 1, len(words)) if (words[k].word >> 31) & 1]
+    if not restart:
+        return None
+    first, last = words[sync[0]], words[restart[0]]
+    return round((last.t - first.t) / 10) - (restart[0] - sync[0])
+
+
+@pytest.mark.parametrize('at_markers', [False, True])
+def test_full_skew_first_start_and_no_sync(at_markers):
+    bench = full_skew_bench(31, at_markers)
+    enable(bench)
+    bench.run_until(lambda: bench.model.pops)
+
+    # the first marker crossing wholly taken after ENABLE completes the set
+    first_pop = bench.model.pops[0][0]
+    serial = 128
+    arrivals = [c for c, _ in bench.marker_cycles if 10 * serial - 10 < c < 10 * serial + 200]
+    assert len(arrivals) == 56
+    assert first_pop == max(arrivals) + 5 and max(arrivals) - min(arrivals) == 150
+
+    bench.run(20000)
+    assert len(bench.words) > 1900
+    assert not any((x.word >> 24) & 1 for _, x in bench.words)
+
+
+# Section 4.3 admits up to 143 lost crossings for a duplicate on a lane that
+# holds 16 words at a pop, against the target of 128.
+OVERFLOW_ADMITTED = {('dup', LEAD_LANE, -1, False): 'the overflow loses marker R',
+                     ('dup', LEAD_LANE, 0, False): 'restart at R leaves the lane misaligned',
+                     ('dup', LEAD_LANE, 1, False): 'restart at R leaves the lane misaligned',
+                     ('dup', LEAD_LANE, 0, True): 'restart at R leaves the lane misaligned'}
+
+
+def full_skew_cases():
+    for kind in ('flip0', 'flip1', 'drop', 'dup'):
+        for lane in (LEAD_LANE, LAG_LANE):
+            for offset in (-1, 0, 1, 14):
+                for at_markers in (False, True):
+                    reason = OVERFLOW_ADMITTED.get((kind, lane, offset, at_markers))
+                    marks = [pytest.mark.xfail(strict=True, reason=reason)] if reason else []
+                    yield pytest.param(kind, lane, offset, at_markers, marks=marks)
+
+
+@pytest.mark.parametrize('kind,lane,offset,at_markers', list(full_skew_cases()))
+def test_full_skew_fault_loss(kind, lane, offset, at_markers):
+    bench = full_skew_bench(32, at_markers)
+    enable(bench)
+    bench.run(3000)
+    serial = 384 + offset
+    bench.lanes.faults[(lane, serial)] = kind
+    bench.run(10 * (384 + 320) - bench.cycle)
+    lost = fault_loss(bench)
+    assert lost is not None and lost <= 128
+    if kind in ('flip0', 'flip1'):
+        first = next(x for _, x in bench.words if (x.word >> 24) & 1)
+        assert first.ident == serial % 128
 
 
 # =============================================================================
