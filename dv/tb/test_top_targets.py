@@ -7,9 +7,9 @@ import random
 
 import cocotb
 
-from vmt_env import bring_up, crossings_param
-from vmt_model import SYNC, RESYNC, TIMEOUT, BUSY
-from vmt_scenarios import flagged
+from test_top_recovery import recoveries, loss_text
+from vmt_env import Env, bring_up, crossings_param
+from vmt_links import outer_phases, hold_skew
 
 TARGET_CROSSINGS = 20000
 
@@ -94,12 +94,18 @@ async def test_target2_no_timeout(dut):
 # Target 3: flag mismatch in its own word, recovery bound
 # =============================================================================
 
-@cocotb.test()
-async def test_target3_flag_mismatch_and_recovery(dut):
+async def flag_mismatch_and_recovery(dut, seed, skew):
     crossings = crossings_param(TARGET_CROSSINGS)
-    rng = random.Random(904)
-    env = await bring_up(dut, 904, traffic_plan=lambda n: {'muons': (0, 2), 'noise': 0.01},
-                         round_trip=20, spread=4)
+    rng = random.Random(seed)
+    env = Env(dut, seed, traffic_plan=lambda n: {'muons': (0, 2), 'noise': 0.01},
+              round_trip=20, spread=4, phases=outer_phases(seed, skew), skew=skew)
+    hold_skew(env.lanes, at_markers=False)
+    await env.start()
+    await env.setup()
+    await env.enable_when_quiet()
+    await env.wait_first_word()
+    hold_skew(env.lanes)
+
     faults = []
     serial = env.lanes.next_serial + 20
     end = env.lanes.serial_at(env.cycle) + crossings
@@ -112,29 +118,48 @@ async def test_target3_flag_mismatch_and_recovery(dut):
 
     await env.cycles(10 * crossings)
 
-    # every fault must give a SYNC word for the crossing where it occurs
-    words = [(c, x) for c, _, x in env.words]
-    errors = [(c, x) for c, x in words if flagged(x, SYNC)]
-    restarts = [(c, x) for c, x in words if flagged(x, RESYNC)]
-    own = 0
+    # each fault owns the words from 20 crossings before it to the next fault
+    words = [(c, w) for c, w, _ in env.words]
+    own = flags = 0
     losses = []
-    for serial, kind, lane in faults:
-        ident = env.front_end.fe_id(serial + (1 if kind == 'dup' else 0))
-        window = 10 * serial
-        match = [(c, x) for c, x in errors if abs(x.t - window - 150) < 400]
-        if match and match[0][1].ident == ident:
-            own += 1
-        else:
-            env.error('%s on lane %d at crossing %d: SYNC words %s'
-                      % (kind, lane, ident, [x.ident for _, x in match]))
-        if match:
-            after = [c for c, _ in restarts if c > match[0][0]]
-            if after:
-                losses.append((after[0] - match[0][0]) // 10 - 1)
-    env.log.info('TARGET 3: %d faults, %d reported in their own word, crossings lost per '
-                 'recovery max %d mean %.1f'
-                 % (len(faults), own, max(losses, default=-1),
+    for index, (serial, kind, lane) in enumerate(faults):
+        first = 10 * (serial - 20)
+        last = 10 * (faults[index + 1][0] - 20) if index + 1 < len(faults) else env.cycle
+        window = [(c, w) for c, w in words if first <= c - 200 < last]
+        found = recoveries(window)
+        if not found:
+            env.error('%s on lane %d at crossing %d: no SYNC word' % (kind, lane, serial))
+            continue
+        if found[-1][1] is None:
+            env.error('%s on lane %d at crossing %d: %s' % (kind, lane, serial, loss_text(found)))
+            continue
+        losses.append(sum(item[2] for item in found))
+        if kind in ('flip0', 'flip1'):
+            flags += 1
+            ident = env.front_end.fe_id(serial)
+            if found[0][0][1] & 0x7F == ident:
+                own += 1
+            else:
+                env.error('%s on lane %d at crossing %d (id %d): %s'
+                          % (kind, lane, serial, ident, loss_text(found)))
+    env.log.info('TARGET 3 skew %d: %d faults, %d flag faults, %d reported in their own word, '
+                 'crossings lost per fault max %d mean %.1f'
+                 % (skew, len(faults), flags, own, max(losses, default=-1),
                     sum(losses) / max(len(losses), 1)))
-    assert faults and own == len(faults)
-    assert losses and max(losses) <= 128
-    env.assert_clean()
+    env.report()
+    failures = env.errors[:3]
+    if not (faults and flags and own == flags):
+        failures.append('%d of %d flag faults in their own word' % (own, flags))
+    if not losses or max(losses) > 128:
+        failures.append('recovery lost up to %d crossings' % max(losses, default=-1))
+    assert not failures, '; '.join(failures)
+
+
+@cocotb.test()
+async def test_target3_flag_mismatch_and_recovery(dut):
+    await flag_mismatch_and_recovery(dut, 904, 140)
+
+
+@cocotb.test()
+async def test_target3_full_skew(dut):
+    await flag_mismatch_and_recovery(dut, 905, 150)
