@@ -59,9 +59,11 @@ The components and their controls are given in the following table.
    Component           Behaviour and controls
    ==================  ============================================================
    Section links       56 lanes, phase P\ :sub:`l` up to 150 cycles, jitter ±2
-                       cycles per word, front-end counter with restart. Faults per
-                       lane and crossing: flipped flag0 or flag1, dropped,
-                       duplicated and extra words, a silent span, a counter offset.
+                       cycles per word, front-end counter with restart. The jitter
+                       range of one lane can be fixed or follow a rule per
+                       crossing. Faults per lane and crossing: flipped flag0 or
+                       flag1, dropped, duplicated and extra words, a silent span,
+                       a counter offset.
    Front end           128-crossing pad-map ring indexed by identifier, round trip
                        plus a random spread per reply, so replies of different
                        stations are reordered. Random backpressure on
@@ -290,10 +292,63 @@ The targets are measured by the tests below over ``VMT_XINGS`` crossings,
              test_target1_latency_200                    errors, rejected words
    2         test_target2_no_timeout                     worst-case crossings, TIMEOUT and
                                                          BUSY words (both must be zero)
-   3         test_target3_flag_mismatch_and_recovery     one lane fault every 280 to 420
-                                                         crossings, SYNC in the fault's own
-                                                         word, crossings lost per recovery
+   3         test_target3_flag_mismatch_and_recovery,    one lane fault every 280 to 420
+             test_target3_full_skew                      crossings on a random lane, outer
+                                                         lanes 140 and 150 cycles apart in
+                                                         the marker pattern of section 4.5,
+                                                         SYNC of a flag fault in its own
+                                                         word, crossings lost per fault
    ========  ==========================================  ==================================
+
+4.5 Recovery at the full skew
+-----------------------------
+
+The recovery tests drive the links at the full skew of the port contract.
+Lane 3 leads and lane 50 lags by exactly 150 cycles in every crossing, and the
+other lanes jitter by ±2 cycles between them. In the marker pattern both outer
+lanes are 2 cycles late on a marker crossing and 2 cycles early on the 15
+crossings after it, so the lead lane holds 16 words a few cycles before the lag
+lane's marker arrives. With steady jitter the outer lanes have none, and the
+lead lane holds 16 words at every pop. The links start with steady jitter,
+and the pattern applies from the first word on.
+
+A fault test places one fault on one outer lane at R − 1, R, R + 1 and R + 14
+for a marker crossing R, 300 crossings apart. Crossings lost are counted from
+the decision words. The identifiers of two consecutive words give the gap
+modulo 128, and their release cycles select the wrap. The losses of every
+recovery that one fault causes are added and compared with 128. A flag fault
+must be reported in the word of its own crossing. Links that have not
+restarted 300 crossings after the marker are restarted through ENABLE before
+the next fault.
+
+The tests are listed in the following table.
+
+.. table:: Full-skew recovery tests
+
+   ==========================================  =========================================
+   Test                                        Stimulus and checks
+   ==========================================  =========================================
+   test_flip0_lead_lane,                       flag0 flipped on lane 3 or lane 50,
+   test_flip0_lag_lane                         marker pattern, loss per fault, own word
+   test_flip1_lead_lane,                       flag1 flipped, as above
+   test_flip1_lag_lane
+   test_drop_lead_lane,                        dropped word, loss per fault
+   test_drop_lag_lane
+   test_dup_lead_lane,                         duplicated word, loss per fault
+   test_dup_lag_lane
+   test_dup_lead_lane_steady_jitter,           duplicated word with steady jitter, where
+   test_dup_lag_lane_steady_jitter             a duplicate of R − 1 on lane 3 pushes
+                                               marker R out of the full FIFO
+   test_first_start_full_skew,                 first start in the marker pattern or with
+   test_first_start_full_skew_steady_jitter    steady jitter, first pop START_WAIT
+                                               cycles after the last marker of the first
+                                               marker crossing taken wholly after
+                                               ENABLE, no SYNC in 300 crossings
+   ==========================================  =========================================
+
+The model's own tests repeat every fault case with both jitter schedules. The
+four cases in which a duplicate on lane 3 costs more than 128 crossings, as
+section 4.3 of the datasheet admits, are marked as expected failures.
 
 5 Cover points
 ==============
@@ -350,7 +405,8 @@ rules apply until the datasheet says otherwise.
    leaving injection at pop t                  hunting takes lane words from t + 1
    empty lane while hunting                    drops a non-marker word taken in a cycle in
                                                which it was empty at the start
-   FIFO of 16 words with a marker at its head  marker popped in the next hunting cycle
+   overflow in the wait of a blocked restart   cleared when the lanes hunt again, so it
+                                               does not fail the next restart pop
    ENABLE cleared in access cycle a            the first pop after cycle a is the last
    input spy row of a discarded crossing       not written, tests avoid it
    bank tag bits 905 and 906 of an input row   not compared
