@@ -28,7 +28,7 @@ package vmt_pkg;
   localparam int unsigned SECTOR_W = 8;  // sector index within the half
   localparam int unsigned SECTION_W = 4;
   localparam int unsigned ADDR_W = 9;  // {half, sector}
-  localparam logic [7:0] NO_SECTOR = 8'hFF;
+  localparam logic [SECTOR_W-1:0] NO_SECTOR = '1;
   localparam int unsigned REGION_W = 2;
   localparam int unsigned ORIGIN_W = 10;  // finest-pad units
   localparam int unsigned POS_W = 12;  // half finest-pad units
@@ -69,6 +69,7 @@ package vmt_pkg;
   localparam int unsigned REQ_FIFO_DEPTH = 16;
   localparam int unsigned DISP_QUEUE_DEPTH = 16;
   localparam int unsigned NUM_M1_WIN = 4;
+  localparam int unsigned M1_LANE_W = 2;
   localparam int unsigned M1_WIN_ENTRIES = 768;  // {side, seed}
   localparam int unsigned M1_WIN_ADDR_W = 10;
   localparam int unsigned LANE_M2 = 4;
@@ -89,6 +90,7 @@ package vmt_pkg;
   localparam int unsigned TRACKS_W = 5;  // 0 to 16 tracks per candidate
   localparam int unsigned FOI_X_W = 5;  // half-pads
   localparam int unsigned FOI_Y_W = 3;  // half-pads
+  localparam int unsigned NUM_FOI = 4;  // M1, M2, M4, M5
   localparam int unsigned TRACK_BUDGET = 40;
 
   // ==========================================================================
@@ -96,6 +98,19 @@ package vmt_pkg;
   // ==========================================================================
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned APB_STRB_W = APB_DATA_W / 8;
+  localparam int unsigned TBL_INDEX_W = 10;
+  localparam int unsigned TBL_WORD_W = 2;
+  localparam int unsigned SPY_ADDR_W = 6;
+  localparam int unsigned SPY_RESULTS_W = 4;
+  localparam int unsigned SPY_RESERVED_W = 12;
+
+  // neighbour entry words
+  localparam int unsigned NBR_WORDS = 4;
+  localparam logic [TBL_WORD_W-1:0] NBR_WORD_SECTIONS = 2'd0;
+  localparam logic [TBL_WORD_W-1:0] NBR_WORD_MASK_LOW = 2'd1;
+  localparam logic [TBL_WORD_W-1:0] NBR_WORD_MASK_HIGH = 2'd2;
+  localparam logic [TBL_WORD_W-1:0] NBR_WORD_M2 = 2'd3;
   localparam int unsigned CAP_W = 4;
   localparam int unsigned NUM_FLAGS = 8;
 
@@ -187,14 +202,14 @@ package vmt_pkg;
   // Configuration
   // ==========================================================================
   typedef struct packed {
-    opmode_e                 opmode;
-    coinc_e                  coinc;
-    logic [ID_W-1:0]         restart_id;
-    logic [LAT_W-1:0]        latency;
-    logic [CAP_W-1:0]        cap;
-    logic [PT_W-1:0]         threshold;
-    logic [3:0][FOI_Y_W-1:0] foi_y;       // indexed by foi_station_e
-    logic [3:0][FOI_X_W-1:0] foi_x;       // indexed by foi_station_e
+    opmode_e                         opmode;
+    coinc_e                          coinc;
+    logic [ID_W-1:0]                 restart_id;
+    logic [LAT_W-1:0]                latency;
+    logic [CAP_W-1:0]                cap;
+    logic [PT_W-1:0]                 threshold;
+    logic [NUM_FOI-1:0][FOI_Y_W-1:0] foi_y;       // indexed by foi_station_e
+    logic [NUM_FOI-1:0][FOI_X_W-1:0] foi_x;       // indexed by foi_station_e
   } cfg_bank_t;
 
   typedef struct packed {
@@ -221,33 +236,33 @@ package vmt_pkg;
 
   // static table write from the register file
   typedef struct packed {
-    logic        valid;
-    table_e      table_sel;
-    logic [9:0]  index;      // entry
-    logic [1:0]  word;       // 32-bit word within a neighbour entry
-    logic [31:0] data;
+    logic                   valid;
+    table_e                 table_sel;
+    logic [TBL_INDEX_W-1:0] index;      // entry
+    logic [TBL_WORD_W-1:0]  word;       // word within a neighbour entry
+    logic [APB_DATA_W-1:0]  data;
   } tbl_wr_t;
 
   // pT table write of four entries to the standby bank
   typedef struct packed {
-    logic                valid;
-    logic                bank;
-    logic [PT_IDX_W-3:0] addr;   // word address, entries 4a to 4a+3
-    logic [31:0]         data;   // entry 4a in bits 7:0
+    logic                  valid;
+    logic                  bank;
+    logic [PT_IDX_W-3:0]   addr;   // word address, entries 4a to 4a+3
+    logic [APB_DATA_W-1:0] data;   // entry 4a in bits 7:0
   } pt_wr_t;
 
   // register file access to the spy window, held until ready
   typedef struct packed {
-    logic        valid;
-    logic        write;
-    logic [5:0]  addr;   // 0-31 row buffer words, 32 command
-    logic [31:0] data;
+    logic                  valid;
+    logic                  write;
+    logic [SPY_ADDR_W-1:0] addr;   // 0-31 row buffer words, 32 command
+    logic [APB_DATA_W-1:0] data;
   } spy_req_t;
 
   typedef struct packed {
-    logic        ready;
-    logic        err;
-    logic [31:0] data;
+    logic                  ready;
+    logic                  err;
+    logic [APB_DATA_W-1:0] data;
   } spy_resp_t;
 
   // ==========================================================================
@@ -288,7 +303,7 @@ package vmt_pkg;
   // sector order within a candidate: M1 windows 0-3, then M2, M3, M4, M5
   typedef struct packed {
     geo_t [NUM_SECT_CAND-1:0]               geo;
-    logic [NUM_M1_WIN-1:0][1:0]             m1_lane;   // lane carrying M1 sector j
+    logic [NUM_M1_WIN-1:0][M1_LANE_W-1:0]   m1_lane;   // lane carrying M1 sector j
     logic [NUM_M1_WIN-1:0]                  m1_valid;
     logic [NUM_SECT_CAND-1:0][SECTOR_W-1:0] sector;
     logic                                   bank;
@@ -323,10 +338,10 @@ package vmt_pkg;
   // ==========================================================================
   // one output spy row and the decision word it records
   typedef struct packed {
-    logic [11:0] reserved;
-    logic [3:0]  results;   // results received
+    logic [SPY_RESERVED_W-1:0] reserved;
+    logic [SPY_RESULTS_W-1:0] results;  // results received
     count_word_t count;
-    dec_word_t   word;
+    dec_word_t word;
   } out_row_t;
 
   typedef struct packed {
