@@ -26,6 +26,7 @@ module vmt_ident_eval
 );
 
   localparam int unsigned STATION_W = NUM_SECTORS;
+  localparam int unsigned NUM_STATIONS = 4;
   localparam int unsigned STA_M2 = 0;
   localparam int unsigned STA_M3 = 1;
   localparam int unsigned STA_M4 = 2;
@@ -36,56 +37,131 @@ module vmt_ident_eval
   // ==========================================================================
   // Neighbour bank
   // ==========================================================================
+  localparam int unsigned PHASE_W = $clog2(NUM_PHASES);
+  localparam int unsigned SECTIONS_W = WIN_SECTIONS * SECTION_W;
+  localparam int unsigned MASK_HALF_W = WIN_W / 2;
+  localparam int unsigned M2_NBRS_W = NUM_M2_NBR * $bits(m2_nbr_t);
 
-  // Table contents, like the RAM-backed tables, are not reset. Software
-  // writes every entry before the first crossing.
-  nbr_cfg_t [NUM_PHASES-1:0] nbr_bank;
+  logic [NUM_PHASES-1:0]              phase_match;
+  logic                               nbr_write;
+  logic [   PHASE_W-1:0]              write_phase;
+  logic [ NBR_WORDS-1:0]              word_write;
+  logic [ NBR_WORDS-1:0]              word_en;
+  logic [ NBR_WORDS-1:0][PHASE_W-1:0] word_addr;
 
-  for (genvar phase = 0; phase < NUM_PHASES; phase++) begin : g_entry
+  for (genvar phase = 0; phase < NUM_PHASES; phase++) begin : g_match
     localparam int unsigned SEED = NUM_EVAL * phase + EVAL;
 
-    logic entry_write;
-
-    assign entry_write = regs_ident_tbl_wr.valid &&
+    assign phase_match[phase] = regs_ident_tbl_wr.valid &&
                          (regs_ident_tbl_wr.table_sel == TBL_NBR) &&
                          (regs_ident_tbl_wr.index == 10'(SEED));
+  end
 
-    always_ff @(posedge clk) begin
-      if (entry_write) begin
-        case (regs_ident_tbl_wr.word)
-          2'd0: nbr_bank[phase].section <= regs_ident_tbl_wr.data[15:0];
-          2'd1: nbr_bank[phase].mask[31:0] <= regs_ident_tbl_wr.data;
-          2'd2: nbr_bank[phase].mask[63:32] <= regs_ident_tbl_wr.data;
-          default: nbr_bank[phase].m2 <= regs_ident_tbl_wr.data;
-        endcase
+  always_comb begin
+    write_phase = '0;
+    for (int phase = 0; phase < NUM_PHASES; phase++) begin
+      if (phase_match[phase]) begin
+        write_phase = write_phase | PHASE_W'(phase);
       end
     end
   end
 
+  assign nbr_write = |phase_match;
+
+  // Table writes are refused unless the block is idle, so a write never meets
+  // a phase read and one port serves both.
+  for (genvar word = 0; word < NBR_WORDS; word++) begin : g_word_port
+    assign word_write[word] = nbr_write && (regs_ident_tbl_wr.word == TBL_WORD_W'(word));
+    assign word_en[word]    = phase_valid_s1 || word_write[word];
+    assign word_addr[word]  = word_write[word] ? write_phase : phase_s1;
+  end
+
+  // one RAM per entry word, as the words are written one at a time
+  logic [ SECTIONS_W-1:0] sections_s2;
+  logic [MASK_HALF_W-1:0] mask_low_s2;
+  logic [MASK_HALF_W-1:0] mask_high_s2;
+  logic [  M2_NBRS_W-1:0] m2_nbrs_s2;
+
+  vmt_ram_sp #(
+      .DEPTH(NUM_PHASES),
+      .WIDTH(SECTIONS_W)
+  ) u_sections_ram (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (word_en[NBR_WORD_SECTIONS]),
+      .we   (word_write[NBR_WORD_SECTIONS]),
+      .addr (word_addr[NBR_WORD_SECTIONS]),
+      .wdata(regs_ident_tbl_wr.data[SECTIONS_W-1:0]),
+      .rdata(sections_s2)
+  );
+
+  vmt_ram_sp #(
+      .DEPTH(NUM_PHASES),
+      .WIDTH(MASK_HALF_W)
+  ) u_mask_low_ram (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (word_en[NBR_WORD_MASK_LOW]),
+      .we   (word_write[NBR_WORD_MASK_LOW]),
+      .addr (word_addr[NBR_WORD_MASK_LOW]),
+      .wdata(regs_ident_tbl_wr.data[MASK_HALF_W-1:0]),
+      .rdata(mask_low_s2)
+  );
+
+  vmt_ram_sp #(
+      .DEPTH(NUM_PHASES),
+      .WIDTH(MASK_HALF_W)
+  ) u_mask_high_ram (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (word_en[NBR_WORD_MASK_HIGH]),
+      .we   (word_write[NBR_WORD_MASK_HIGH]),
+      .addr (word_addr[NBR_WORD_MASK_HIGH]),
+      .wdata(regs_ident_tbl_wr.data[MASK_HALF_W-1:0]),
+      .rdata(mask_high_s2)
+  );
+
+  vmt_ram_sp #(
+      .DEPTH(NUM_PHASES),
+      .WIDTH(M2_NBRS_W)
+  ) u_m2_ram (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .en   (word_en[NBR_WORD_M2]),
+      .we   (word_write[NBR_WORD_M2]),
+      .addr (word_addr[NBR_WORD_M2]),
+      .wdata(regs_ident_tbl_wr.data[M2_NBRS_W-1:0]),
+      .rdata(m2_nbrs_s2)
+  );
+
   // ==========================================================================
   // Stations of the held crossing
   // ==========================================================================
-  logic [3:0][STATION_W-1:0] station_map_s1;
+  logic [NUM_STATIONS-1:0][STATION_W-1:0] station_map_s1;
 
   assign station_map_s1 = align_ident_hits_s1;
 
   // ==========================================================================
   // Stage 2: entry and central sectors
   // ==========================================================================
-  logic                    valid_s2;
-  nbr_cfg_t                nbr_s2;
-  logic     [         3:0] central_s2;
-  logic     [SECTOR_W-1:0] seed_s2;
-  coinc_e                  coinc_s2;
-  logic     [SECTOR_W-1:0] seed_s1;
+  logic     valid_s2;
+  nbr_cfg_t nbr_s2;
+
+  // Table contents, like every RAM, are not reset. Software writes every
+  // entry before the first crossing.
+  assign nbr_s2 = {m2_nbrs_s2, mask_high_s2, mask_low_s2, sections_s2};
+  logic   [         3:0] central_s2;
+  logic   [SECTOR_W-1:0] seed_s2;
+  coinc_e                coinc_s2;
+  logic   [SECTOR_W-1:0] seed_s1;
 
   assign seed_s1 = SECTOR_W'(phase_s1) * SECTOR_W'(NUM_EVAL) + SECTOR_W'(EVAL);
 
   // own seeds only, so the central select is an eight-way mux
-  logic [3:0][NUM_PHASES-1:0] own_hit_s1;
+  logic [NUM_STATIONS-1:0][NUM_PHASES-1:0] own_hit_s1;
 
   always_comb begin
-    for (int station = 0; station < 4; station++) begin
+    for (int station = 0; station < NUM_STATIONS; station++) begin
       for (int phase = 0; phase < NUM_PHASES; phase++) begin
         own_hit_s1[station][phase] = station_map_s1[station][NUM_EVAL*phase+EVAL];
       end
@@ -102,10 +178,9 @@ module vmt_ident_eval
 
   always_ff @(posedge clk) begin
     if (phase_valid_s1) begin
-      nbr_s2   <= nbr_bank[phase_s1];
       seed_s2  <= seed_s1;
       coinc_s2 <= coinc_s1;
-      for (int station = 0; station < 4; station++) begin
+      for (int station = 0; station < NUM_STATIONS; station++) begin
         central_s2[station] <= own_hit_s1[station][phase_s1];
       end
     end
@@ -114,12 +189,12 @@ module vmt_ident_eval
   // ==========================================================================
   // Stage 3: windows, mask and M2 neighbour hits
   // ==========================================================================
-  window_t [3:0] window_s2;
+  window_t [NUM_STATIONS-1:0] window_s2;
 
   // Sections 14 and 15 read as empty, so an unused window part never hits.
   always_comb begin
     window_s2 = '0;
-    for (int station = 0; station < 4; station++) begin
+    for (int station = 0; station < NUM_STATIONS; station++) begin
       for (int part = 0; part < WIN_SECTIONS; part++) begin
         for (int section = 0; section < NUM_SECTIONS; section++) begin
           if (nbr_s2.section[part] == SECTION_W'(section)) begin
