@@ -620,7 +620,7 @@ of the standby bank at 0x4000 + 4·a, entry 4a in bits 7:0. It is write-only.
    spy window access while the datapath uses that spy RAM      none
    ==========================================================  ============
 
-Only spy window accesses insert wait states, at least one each. Read data and
+Only spy window accesses insert wait states, at least two each. Read data and
 PSLVERR are decided in the setup cycle, so an access that meets the release of
 reset takes one more wait state.
 

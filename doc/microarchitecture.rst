@@ -117,3 +117,66 @@ whatever is presented in the cycle it is ready. Results leave the pool oldest
 load first, so no result waits longer than the slowest engine. The pool and
 the gatherer refuse loads and writes while they are in reset and in the cycle
 after it.
+
+6 Memories and register files
+=============================
+
+Every array that is read through one address per cycle is placed behind the
+single-port wrapper ``vmt_ram_sp``. The wrapper keeps an array of 4,096 bits
+or fewer in flops and builds a larger one from ASAP7 fakeram macros. Its read
+data appears in the cycle after the read and holds until the next read.
+
+.. table:: Arrays behind the RAM wrapper
+
+   ===========================  ===============  ======================  ======
+   Array                        Module           Words × bits            Form
+   ===========================  ===============  ======================  ======
+   pT tables, 4 copies × 2      vmt_pt_lut       8 × 1,024 × 32          macros
+   candidate rows               vmt_dispatch     16 × 408                macros
+   M1 windows                   vmt_dispatch     1,024 × 32              macros
+   input spy RAM                vmt_spy          512 × 256               macros
+   output spy RAM               vmt_spy          128 × 64                macros
+   neighbour entry words        vmt_ident_eval   28 × 4 × 8 × 16 or 32   flops
+   ===========================  ===============  ======================  ======
+
+Each evaluator holds the neighbour entries of its eight seeds in four
+wrappers, one per 32-bit register word (sections, mask 31:0, mask 63:32 and
+the M2 neighbours), because software writes the words one at a time and the
+wrapper has no write mask. The section RAM is 16 bits wide. Phase p
+reads entry p of every word in cycle s1, and the RAM output register is the
+stage 2 entry register. Table writes are
+refused unless the block is idle, so a write never meets a phase read and one
+port serves both. A neighbour write is registered once inside the evaluator
+before it reaches the RAM, which puts it in the RAM in cycle a + 2 after
+access cycle a. No crossing can observe this, because the block must first be
+enabled by a later transfer.
+
+The arrays below stay register files, because they need more than one port
+or must be reset.
+
+.. table:: Register files
+
+   ===================  ============  ===============================================
+   Array                Module        Reason
+   ===================  ============  ===============================================
+   geometry table       vmt_dispatch  eight sectors of a candidate are read per cycle
+   gatherer slots       vmt_gather    several writers and readers in one cycle
+   decision ring        vmt_decision  several writers and readers in one cycle
+   lane FIFOs           vmt_align     the head is read in the cycle of its pointer,
+                                      for the pop decision
+   spy row buffer       vmt_spy       eight words are written at once from the input
+                                      spy RAM
+   admitted crossings   vmt_spy       control state, reset with the block
+   ===================  ============  ===============================================
+
+7 Register file timing
+======================
+
+The APB address and data arrive late in the setup cycle, so the register file
+indexes its read data by ``paddr`` directly. The control page and the
+counters are each one indexed word array. A refused read always selects a
+word that reads as zero, so the refusal decode is not on the read data path.
+Read data, ``pready`` and ``pslverr`` leave the reply flops, and ``irq`` leaves
+a flop loaded from the next values of ERR and IRQ_EN. A spy window response is
+copied into the reply flops before it is driven, which adds one wait state to
+every spy window access.

@@ -45,6 +45,10 @@ module vmt_ident_eval
   logic [NUM_PHASES-1:0]              phase_match;
   logic                               nbr_write;
   logic [   PHASE_W-1:0]              write_phase;
+  logic                               write_q;
+  logic [   PHASE_W-1:0]              write_phase_q;
+  logic [TBL_WORD_W-1:0]              write_word_q;
+  logic [APB_DATA_W-1:0]              write_data_q;
   logic [ NBR_WORDS-1:0]              word_write;
   logic [ NBR_WORDS-1:0]              word_en;
   logic [ NBR_WORDS-1:0][PHASE_W-1:0] word_addr;
@@ -68,12 +72,30 @@ module vmt_ident_eval
 
   assign nbr_write = |phase_match;
 
-  // Table writes are refused unless the block is idle, so a write never meets
-  // a phase read and one port serves both.
+  // The matched write is registered before it reaches the RAMs, because the
+  // entry compare fans out to every evaluator. Table writes are refused unless
+  // the block is idle, so the extra cycle is never seen by a crossing.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= nbr_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (nbr_write) begin
+      write_phase_q <= write_phase;
+      write_word_q  <= regs_ident_tbl_wr.word;
+      write_data_q  <= regs_ident_tbl_wr.data;
+    end
+  end
+
+  // A write never meets a phase read, so one port serves both.
   for (genvar word = 0; word < NBR_WORDS; word++) begin : g_word_port
-    assign word_write[word] = nbr_write && (regs_ident_tbl_wr.word == TBL_WORD_W'(word));
+    assign word_write[word] = write_q && (write_word_q == TBL_WORD_W'(word));
     assign word_en[word]    = phase_valid_s1 || word_write[word];
-    assign word_addr[word]  = word_write[word] ? write_phase : phase_s1;
+    assign word_addr[word]  = word_write[word] ? write_phase_q : phase_s1;
   end
 
   // one RAM per entry word, as the words are written one at a time
@@ -91,7 +113,7 @@ module vmt_ident_eval
       .en   (word_en[NBR_WORD_SECTIONS]),
       .we   (word_write[NBR_WORD_SECTIONS]),
       .addr (word_addr[NBR_WORD_SECTIONS]),
-      .wdata(regs_ident_tbl_wr.data[SECTIONS_W-1:0]),
+      .wdata(write_data_q[SECTIONS_W-1:0]),
       .rdata(sections_s2)
   );
 
@@ -104,7 +126,7 @@ module vmt_ident_eval
       .en   (word_en[NBR_WORD_MASK_LOW]),
       .we   (word_write[NBR_WORD_MASK_LOW]),
       .addr (word_addr[NBR_WORD_MASK_LOW]),
-      .wdata(regs_ident_tbl_wr.data[MASK_HALF_W-1:0]),
+      .wdata(write_data_q[MASK_HALF_W-1:0]),
       .rdata(mask_low_s2)
   );
 
@@ -117,7 +139,7 @@ module vmt_ident_eval
       .en   (word_en[NBR_WORD_MASK_HIGH]),
       .we   (word_write[NBR_WORD_MASK_HIGH]),
       .addr (word_addr[NBR_WORD_MASK_HIGH]),
-      .wdata(regs_ident_tbl_wr.data[MASK_HALF_W-1:0]),
+      .wdata(write_data_q[MASK_HALF_W-1:0]),
       .rdata(mask_high_s2)
   );
 
@@ -130,7 +152,7 @@ module vmt_ident_eval
       .en   (word_en[NBR_WORD_M2]),
       .we   (word_write[NBR_WORD_M2]),
       .addr (word_addr[NBR_WORD_M2]),
-      .wdata(regs_ident_tbl_wr.data[M2_NBRS_W-1:0]),
+      .wdata(write_data_q[M2_NBRS_W-1:0]),
       .rdata(m2_nbrs_s2)
   );
 

@@ -18,7 +18,7 @@ module vmt_regs
     input  logic                  pwrite,
     input  logic [APB_ADDR_W-1:0] paddr,
     input  logic [APB_DATA_W-1:0] pwdata,
-    input  logic [           3:0] pstrb,
+    input  logic [APB_STRB_W-1:0] pstrb,
     /* verilator lint_off UNUSEDSIGNAL */
     // protection level carries no meaning in this block
     input  logic [           2:0] pprot,
@@ -68,15 +68,40 @@ module vmt_regs
   // ==========================================================================
   // Register map
   // ==========================================================================
-  localparam logic [31:0] ID_VALUE = 32'h564D_5450;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h564D_5450;
+  localparam int unsigned COUNT_W = 32;
+  localparam int unsigned COUNT_INCR_W = 4;
   localparam int unsigned NUM_COUNTERS = 4 + NUM_FLAGS;
+  localparam int unsigned COUNTER_IDX_W = 4;
   localparam int unsigned CNT_WORDS = 0;
   localparam int unsigned CNT_LOST = 1;
   localparam int unsigned CNT_RECOVERY = 2;
   localparam int unsigned CNT_LATE = 3;
   localparam int unsigned CNT_FLAG0 = 4;
   localparam int unsigned SPY_BUF_WORDS = 29;
-  localparam logic [5:0] SPY_CMD_ADDR = 6'd32;
+  localparam logic [SPY_ADDR_W-1:0] SPY_CMD_ADDR = 6'd32;
+
+  // word index within the first 256-byte page
+  localparam int unsigned PAGE_WORDS = 64;
+  localparam int unsigned PAGE_IDX_W = 6;
+  localparam int unsigned WORD_ID = 0;
+  localparam int unsigned WORD_CTRL = 1;
+  localparam int unsigned WORD_STATUS = 2;
+  localparam int unsigned WORD_ERR = 3;
+  localparam int unsigned WORD_IRQ_EN = 4;
+  localparam int unsigned WORD_HALF = 5;
+  localparam int unsigned WORD_FREEZE_MASK = 6;
+  localparam int unsigned WORD_LANE_ERR0 = 8;
+  localparam int unsigned WORD_LANE_ERR1 = 9;
+  localparam int unsigned WORD_NOT_READY0 = 10;
+  localparam int unsigned WORD_NOT_READY1 = 11;
+  localparam int unsigned WORD_MODE = 16;
+  localparam int unsigned WORD_CAP = 17;
+  localparam int unsigned WORD_LATENCY = 18;
+  localparam int unsigned WORD_THRESHOLD = 19;
+  localparam int unsigned WORD_RESTART_ID = 20;
+  localparam int unsigned WORD_FOI_X = 21;
+  localparam int unsigned WORD_FOI_Y = 22;
 
   localparam cfg_bank_t CFG_RESET = '{
       opmode: OP_NORMAL,
@@ -120,43 +145,43 @@ module vmt_regs
   // ==========================================================================
   // State
   // ==========================================================================
-  logic                               enable_q;
-  logic                               freeze_q;
-  logic                               commit_pending_q;
-  logic                               lut_pending_q;
-  logic                               active_bank_q;
-  logic                               active_lut_bank_q;
-  logic      [   NUM_FLAGS-1:0]       err_q;
-  logic      [   NUM_FLAGS-1:0]       irq_en_q;
-  logic                               half_q;
-  logic      [   NUM_FLAGS-1:0]       freeze_mask_q;
-  cfg_bank_t                          shadow_q;
-  cfg_bank_t [             1:0]       bank_q;
-  logic                               idle_cond_q;
+  logic                                           enable_q;
+  logic                                           freeze_q;
+  logic                                           commit_pending_q;
+  logic                                           lut_pending_q;
+  logic                                           active_bank_q;
+  logic                                           active_lut_bank_q;
+  logic      [   NUM_FLAGS-1:0]                   err_q;
+  logic      [   NUM_FLAGS-1:0]                   irq_en_q;
+  logic                                           half_q;
+  logic      [   NUM_FLAGS-1:0]                   freeze_mask_q;
+  cfg_bank_t                                      shadow_q;
+  cfg_bank_t [             1:0]                   bank_q;
+  logic                                           idle_cond_q;
 
   // transfer captured in its setup cycle
-  logic                               apb_busy_q;
-  reg_sel_e                           apb_sel_q;
-  logic                               apb_write_q;
-  logic      [            11:2]       apb_index_q;
-  logic      [  APB_DATA_W-1:0]       apb_wdata_q;
-  logic                               reply_q;
-  logic                               reply_err_q;
-  logic      [  APB_DATA_W-1:0]       reply_rdata_q;
-  logic                               spy_wait_q;
+  logic                                           apb_busy_q;
+  reg_sel_e                                       apb_sel_q;
+  logic                                           apb_write_q;
+  logic      [ TBL_INDEX_W+1:2]                   apb_index_q;
+  logic      [  APB_DATA_W-1:0]                   apb_wdata_q;
+  logic                                           reply_q;
+  logic                                           reply_err_q;
+  logic      [  APB_DATA_W-1:0]                   reply_rdata_q;
+  logic                                           spy_wait_q;
 
   // counters
-  logic      [NUM_COUNTERS-1:0]       cnt_clear;
-  logic      [NUM_COUNTERS-1:0][ 3:0] cnt_incr_s1;
-  logic      [NUM_COUNTERS-1:0][31:0] cnt_value;
+  logic      [NUM_COUNTERS-1:0]                   cnt_clear;
+  logic      [NUM_COUNTERS-1:0][COUNT_INCR_W-1:0] cnt_incr_s1;
+  logic      [NUM_COUNTERS-1:0][     COUNT_W-1:0] cnt_value;
 
   // ==========================================================================
   // Block idle
   // ==========================================================================
   // The condition must hold for two cycles because a crossing popped in cycle
   // t may already have left reading while its bank busy bit rises at t + 2.
-  logic                               idle_cond;
-  logic                               block_idle;
+  logic                                           idle_cond;
+  logic                                           block_idle;
 
   assign idle_cond = !enable_q && !align_regs_status.reading && !align_regs_status.hunting &&
       (dec_regs_bank_busy == 2'b00) && disp_regs_idle;
@@ -245,10 +270,11 @@ module vmt_regs
   always_comb begin
     shadow_range_err = 1'b0;
     unique case (addr_sel)
-      SEL_MODE:    shadow_range_err = (pwdata[5:4] == 2'd3);
-      SEL_CAP:     shadow_range_err = (pwdata < 32'd1) || (pwdata > 32'(MAX_CAND));
-      SEL_LATENCY: shadow_range_err = (pwdata < 32'(LAT_MIN)) || (pwdata > 32'(LAT_MAX));
-      default:     shadow_range_err = 1'b0;
+      SEL_MODE: shadow_range_err = (pwdata[5:4] == 2'd3);
+      SEL_CAP: shadow_range_err = (pwdata < APB_DATA_W'(1)) || (pwdata > APB_DATA_W'(MAX_CAND));
+      SEL_LATENCY:
+      shadow_range_err = (pwdata < APB_DATA_W'(LAT_MIN)) || (pwdata > APB_DATA_W'(LAT_MAX));
+      default: shadow_range_err = 1'b0;
     endcase
   end
 
@@ -276,7 +302,7 @@ module vmt_regs
           access_err = addr_read_only;
         end
       endcase
-      if (pstrb != 4'hF) begin
+      if (pstrb != '1) begin
         access_err = 1'b1;
       end
     end
@@ -285,9 +311,15 @@ module vmt_regs
   // ==========================================================================
   // Read data
   // ==========================================================================
-  logic [31:0] read_data;
-  logic [31:0] status_word;
-  logic [31:0] counter_read;
+  // The data is indexed by paddr directly rather than by addr_sel, because
+  // paddr arrives late in the setup cycle. Every refused read selects a word
+  // that reads as zero, so the refusal decode stays off this path.
+  logic [        PAGE_WORDS-1:0][APB_DATA_W-1:0] page_words;
+  logic [(1<<COUNTER_IDX_W)-1:0][APB_DATA_W-1:0] counter_words;
+  logic [        APB_DATA_W-1:0]                 status_word;
+  logic                                          page_hit;
+  logic                                          counter_hit;
+  logic [        APB_DATA_W-1:0]                 read_data;
 
   assign status_word = {
     17'd0,
@@ -303,68 +335,66 @@ module vmt_regs
   };
 
   always_comb begin
-    counter_read = '0;
-    for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
-      if (paddr[5:2] == 4'(counter)) begin
-        counter_read = cnt_value[counter];
-      end
-    end
+    page_words = '0;
+    page_words[WORD_ID] = ID_VALUE;
+    page_words[WORD_CTRL] = {28'd0, freeze_q, 2'b00, enable_q};
+    page_words[WORD_STATUS] = status_word;
+    page_words[WORD_ERR] = APB_DATA_W'(err_q);
+    page_words[WORD_IRQ_EN] = APB_DATA_W'(irq_en_q);
+    page_words[WORD_HALF] = APB_DATA_W'(half_q);
+    page_words[WORD_FREEZE_MASK] = APB_DATA_W'(freeze_mask_q);
+    page_words[WORD_LANE_ERR0] = align_regs_status.lane_err[APB_DATA_W-1:0];
+    page_words[WORD_LANE_ERR1] = APB_DATA_W'(align_regs_status.lane_err[NUM_LANES-1:APB_DATA_W]);
+    page_words[WORD_NOT_READY0] = align_regs_status.lane_not_ready[APB_DATA_W-1:0];
+    page_words[WORD_NOT_READY1] = APB_DATA_W'(align_regs_status.lane_not_ready[NUM_LANES-1:APB_DATA_W]);
+    page_words[WORD_MODE] = {26'd0, shadow_q.opmode, 3'd0, shadow_q.coinc};
+    page_words[WORD_CAP] = APB_DATA_W'(shadow_q.cap);
+    page_words[WORD_LATENCY] = APB_DATA_W'(shadow_q.latency);
+    page_words[WORD_THRESHOLD] = APB_DATA_W'(shadow_q.threshold);
+    page_words[WORD_RESTART_ID] = APB_DATA_W'(shadow_q.restart_id);
+    page_words[WORD_FOI_X] = {
+      3'd0,
+      shadow_q.foi_x[FOI_M5],
+      3'd0,
+      shadow_q.foi_x[FOI_M4],
+      3'd0,
+      shadow_q.foi_x[FOI_M2],
+      3'd0,
+      shadow_q.foi_x[FOI_M1]
+    };
+    page_words[WORD_FOI_Y] = {
+      5'd0,
+      shadow_q.foi_y[FOI_M5],
+      5'd0,
+      shadow_q.foi_y[FOI_M4],
+      5'd0,
+      shadow_q.foi_y[FOI_M2],
+      5'd0,
+      shadow_q.foi_y[FOI_M1]
+    };
   end
 
   always_comb begin
-    read_data = '0;
-    unique case (addr_sel)
-      SEL_ID:          read_data = ID_VALUE;
-      SEL_CTRL:        read_data = {28'd0, freeze_q, 2'b00, enable_q};
-      SEL_STATUS:      read_data = status_word;
-      SEL_ERR:         read_data = 32'(err_q);
-      SEL_IRQ_EN:      read_data = 32'(irq_en_q);
-      SEL_HALF:        read_data = 32'(half_q);
-      SEL_FREEZE_MASK: read_data = 32'(freeze_mask_q);
-      SEL_LANE_ERR0:   read_data = align_regs_status.lane_err[31:0];
-      SEL_LANE_ERR1:   read_data = 32'(align_regs_status.lane_err[NUM_LANES-1:32]);
-      SEL_NOT_READY0:  read_data = align_regs_status.lane_not_ready[31:0];
-      SEL_NOT_READY1:  read_data = 32'(align_regs_status.lane_not_ready[NUM_LANES-1:32]);
-      SEL_MODE:        read_data = {26'd0, shadow_q.opmode, 3'd0, shadow_q.coinc};
-      SEL_CAP:         read_data = 32'(shadow_q.cap);
-      SEL_LATENCY:     read_data = 32'(shadow_q.latency);
-      SEL_THRESHOLD:   read_data = 32'(shadow_q.threshold);
-      SEL_RESTART_ID:  read_data = 32'(shadow_q.restart_id);
-      SEL_FOI_X: begin
-        read_data = {
-          3'd0,
-          shadow_q.foi_x[FOI_M5],
-          3'd0,
-          shadow_q.foi_x[FOI_M4],
-          3'd0,
-          shadow_q.foi_x[FOI_M2],
-          3'd0,
-          shadow_q.foi_x[FOI_M1]
-        };
-      end
-      SEL_FOI_Y: begin
-        read_data = {
-          5'd0,
-          shadow_q.foi_y[FOI_M5],
-          5'd0,
-          shadow_q.foi_y[FOI_M4],
-          5'd0,
-          shadow_q.foi_y[FOI_M2],
-          5'd0,
-          shadow_q.foi_y[FOI_M1]
-        };
-      end
-      SEL_COUNTER:     read_data = counter_read;
-      default:         read_data = '0;
-    endcase
+    counter_words = '0;
+    for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
+      counter_words[counter] = cnt_value[counter];
+    end
   end
+
+  assign page_hit = (paddr[15:8] == 8'h00) && (paddr[1:0] == 2'b00) && !pwrite;
+  assign counter_hit = (paddr[15:8] == 8'h01) && (paddr[7:6] == 2'b00) && (paddr[1:0] == 2'b00) &&
+      !pwrite;
+  assign read_data = (page_hit ? page_words[paddr[PAGE_IDX_W+1:2]] : '0) |
+      (counter_hit ? counter_words[paddr[COUNTER_IDX_W+1:2]] : '0);
 
   // ==========================================================================
   // APB transfer
   // ==========================================================================
   // A transfer is captured in its setup cycle and answered from flops in its
   // access cycle. One captured in an access cycle (reset released during its
-  // setup) is answered one cycle later.
+  // setup) is answered one cycle later. A spy response is loaded into the same
+  // reply flops, so that prdata, pready and pslverr come straight from flops at
+  // the cost of one more wait state.
   logic apb_capture;
   logic spy_done;
   logic wr_en;
@@ -389,37 +419,34 @@ module vmt_regs
         apb_busy_q    <= 1'b1;
         apb_sel_q     <= addr_sel;
         apb_write_q   <= pwrite;
-        apb_index_q   <= paddr[11:2];
+        apb_index_q   <= paddr[TBL_INDEX_W+1:2];
         apb_wdata_q   <= pwdata;
         reply_q       <= !((addr_sel == SEL_SPY) && !access_err);
         reply_err_q   <= access_err;
-        reply_rdata_q <= (pwrite || access_err) ? '0 : read_data;
+        reply_rdata_q <= read_data;
         spy_wait_q    <= (addr_sel == SEL_SPY) && !access_err;
-      end else if (reply_q || spy_done) begin
-        apb_busy_q <= 1'b0;
-        reply_q    <= 1'b0;
-        spy_wait_q <= 1'b0;
+      end else if (spy_done) begin
+        reply_q       <= 1'b1;
+        reply_err_q   <= spy_regs_resp.err;
+        reply_rdata_q <= apb_write_q ? '0 : spy_regs_resp.data;
+        spy_wait_q    <= 1'b0;
+      end else if (reply_q) begin
+        apb_busy_q  <= 1'b0;
+        reply_q     <= 1'b0;
+        reply_err_q <= 1'b0;
       end
     end
   end
 
-  assign pready  = reply_q || spy_done;
-  assign pslverr = (reply_q && reply_err_q) || (spy_done && spy_regs_resp.err);
-
-  always_comb begin
-    prdata = '0;
-    if (reply_q) begin
-      prdata = reply_rdata_q;
-    end else if (spy_done && !apb_write_q) begin
-      prdata = spy_regs_resp.data;
-    end
-  end
+  assign pready = reply_q;
+  assign pslverr = reply_err_q;
+  assign prdata = reply_rdata_q;
 
   // spy window, held until the spy answers
   assign regs_spy_req.valid = spy_wait_q;
   assign regs_spy_req.write = apb_write_q;
-  assign regs_spy_req.addr  = apb_index_q[7:2];
-  assign regs_spy_req.data  = apb_wdata_q;
+  assign regs_spy_req.addr = apb_index_q[SPY_ADDR_W+1:2];
+  assign regs_spy_req.data = apb_wdata_q;
 
   // ==========================================================================
   // Control registers
@@ -473,19 +500,35 @@ module vmt_regs
   // sticky errors, a new flag wins over its clear
   logic [NUM_FLAGS-1:0] err_set;
   logic [NUM_FLAGS-1:0] err_clear;
+  logic [NUM_FLAGS-1:0] err_next;
+  logic [NUM_FLAGS-1:0] irq_en_next;
+  logic                 irq_q;
 
   assign err_set   = dec_regs_valid ? dec_regs_word.flags : '0;
   assign err_clear = wr_err ? apb_wdata_q[NUM_FLAGS-1:0] : '0;
+  assign err_next  = (err_q & ~err_clear) | err_set;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_q <= '0;
     end else if (wr_err || dec_regs_valid) begin
-      err_q <= (err_q & ~err_clear) | err_set;
+      err_q <= err_next;
     end
   end
 
-  assign irq = |(err_q & irq_en_q);
+  // The interrupt is registered from the next ERR and IRQ_EN values, so it
+  // leaves a flop in the same cycle as the registers it follows.
+  assign irq_en_next = (wr_en && (apb_sel_q == SEL_IRQ_EN)) ? apb_wdata_q[NUM_FLAGS-1:0] : irq_en_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(err_next & irq_en_next);
+    end
+  end
+
+  assign irq = irq_q;
 
   // ==========================================================================
   // Shadow registers
@@ -590,18 +633,18 @@ module vmt_regs
         unique case (apb_sel_q)
           SEL_GEO: begin
             regs_all_tbl_wr.table_sel <= TBL_GEO;
-            regs_all_tbl_wr.index     <= 10'(apb_index_q[9:2]);
-            regs_all_tbl_wr.word      <= 2'd0;
+            regs_all_tbl_wr.index     <= TBL_INDEX_W'(apb_index_q[9:2]);
+            regs_all_tbl_wr.word      <= '0;
           end
           SEL_NBR: begin
             regs_all_tbl_wr.table_sel <= TBL_NBR;
-            regs_all_tbl_wr.index     <= 10'(apb_index_q[11:4]);
+            regs_all_tbl_wr.index     <= TBL_INDEX_W'(apb_index_q[TBL_INDEX_W+1:4]);
             regs_all_tbl_wr.word      <= apb_index_q[3:2];
           end
           default: begin
             regs_all_tbl_wr.table_sel <= TBL_M1WIN;
-            regs_all_tbl_wr.index     <= apb_index_q[11:2];
-            regs_all_tbl_wr.word      <= 2'd0;
+            regs_all_tbl_wr.index     <= apb_index_q[TBL_INDEX_W+1:2];
+            regs_all_tbl_wr.word      <= '0;
           end
         endcase
       end
@@ -619,12 +662,12 @@ module vmt_regs
   // ==========================================================================
   // Increments are staged one cycle so that the late popcount and the 32-bit
   // saturating add sit in different cycles.
-  logic [3:0] late_count;
+  logic [COUNT_INCR_W-1:0] late_count;
 
   always_comb begin
     late_count = '0;
     for (int lane = 0; lane < NUM_REQ_LANES; lane++) begin
-      late_count = late_count + 4'(gath_regs_ev_late[lane]);
+      late_count = late_count + COUNT_INCR_W'(gath_regs_ev_late[lane]);
     end
   end
 
@@ -632,23 +675,23 @@ module vmt_regs
     if (!rst_n) begin
       cnt_incr_s1 <= '0;
     end else begin
-      cnt_incr_s1[CNT_WORDS]    <= 4'(dec_regs_valid);
-      cnt_incr_s1[CNT_LOST]     <= 4'(align_regs_ev_lost);
-      cnt_incr_s1[CNT_RECOVERY] <= 4'(align_regs_ev_recovery);
+      cnt_incr_s1[CNT_WORDS]    <= COUNT_INCR_W'(dec_regs_valid);
+      cnt_incr_s1[CNT_LOST]     <= COUNT_INCR_W'(align_regs_ev_lost);
+      cnt_incr_s1[CNT_RECOVERY] <= COUNT_INCR_W'(align_regs_ev_recovery);
       cnt_incr_s1[CNT_LATE]     <= late_count;
       for (int flag = 0; flag < NUM_FLAGS; flag++) begin
-        cnt_incr_s1[CNT_FLAG0+flag] <= 4'(dec_regs_valid && dec_regs_word.flags[flag]);
+        cnt_incr_s1[CNT_FLAG0+flag] <= COUNT_INCR_W'(dec_regs_valid && dec_regs_word.flags[flag]);
       end
     end
   end
 
   for (genvar counter = 0; counter < NUM_COUNTERS; counter++) begin : g_counter
     assign cnt_clear[counter] = wr_en && (apb_sel_q == SEL_COUNTER) &&
-        (apb_index_q[5:2] == 4'(counter));
+        (apb_index_q[COUNTER_IDX_W+1:2] == COUNTER_IDX_W'(counter));
 
     vmt_regs_counter #(
-        .COUNT_W(32),
-        .INCR_W (4)
+        .COUNT_W(COUNT_W),
+        .INCR_W (COUNT_INCR_W)
     ) u_counter (
         .clk  (clk),
         .rst_n(rst_n),
