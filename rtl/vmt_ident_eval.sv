@@ -45,12 +45,9 @@ module vmt_ident_eval
   logic [NUM_PHASES-1:0]              phase_match;
   logic                               nbr_write;
   logic [   PHASE_W-1:0]              write_phase;
-  logic                               write_q;
   logic [   PHASE_W-1:0]              write_phase_q;
-  logic [TBL_WORD_W-1:0]              write_word_q;
   logic [APB_DATA_W-1:0]              write_data_q;
-  logic [ NBR_WORDS-1:0]              word_write;
-  logic [ NBR_WORDS-1:0]              word_en;
+  logic [ NBR_WORDS-1:0]              word_write_q;
   logic [ NBR_WORDS-1:0][PHASE_W-1:0] word_addr;
 
   for (genvar phase = 0; phase < NUM_PHASES; phase++) begin : g_match
@@ -77,25 +74,26 @@ module vmt_ident_eval
   // the block is idle, so the extra cycle is never seen by a crossing.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_q <= 1'b0;
+      word_write_q <= '0;
     end else begin
-      write_q <= nbr_write;
+      for (int word = 0; word < NBR_WORDS; word++) begin
+        word_write_q[word] <= nbr_write && (regs_ident_tbl_wr.word == TBL_WORD_W'(word));
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (nbr_write) begin
       write_phase_q <= write_phase;
-      write_word_q  <= regs_ident_tbl_wr.word;
       write_data_q  <= regs_ident_tbl_wr.data;
     end
   end
 
-  // A write never meets a phase read, so one port serves both.
+  // A write never meets a phase read, so one port serves both. The port reads
+  // in every cycle without a write, because stage 2 ignores the entry outside
+  // valid phases. This keeps phase_valid_s1 off the RAM output enables.
   for (genvar word = 0; word < NBR_WORDS; word++) begin : g_word_port
-    assign word_write[word] = write_q && (write_word_q == TBL_WORD_W'(word));
-    assign word_en[word]    = phase_valid_s1 || word_write[word];
-    assign word_addr[word]  = word_write[word] ? write_phase_q : phase_s1;
+    assign word_addr[word] = word_write_q[word] ? write_phase_q : phase_s1;
   end
 
   // one RAM per entry word, as the words are written one at a time
@@ -110,8 +108,8 @@ module vmt_ident_eval
   ) u_sections_ram (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (word_en[NBR_WORD_SECTIONS]),
-      .we   (word_write[NBR_WORD_SECTIONS]),
+      .en   (1'b1),
+      .we   (word_write_q[NBR_WORD_SECTIONS]),
       .addr (word_addr[NBR_WORD_SECTIONS]),
       .wdata(write_data_q[SECTIONS_W-1:0]),
       .rdata(sections_s2)
@@ -123,8 +121,8 @@ module vmt_ident_eval
   ) u_mask_low_ram (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (word_en[NBR_WORD_MASK_LOW]),
-      .we   (word_write[NBR_WORD_MASK_LOW]),
+      .en   (1'b1),
+      .we   (word_write_q[NBR_WORD_MASK_LOW]),
       .addr (word_addr[NBR_WORD_MASK_LOW]),
       .wdata(write_data_q[MASK_HALF_W-1:0]),
       .rdata(mask_low_s2)
@@ -136,8 +134,8 @@ module vmt_ident_eval
   ) u_mask_high_ram (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (word_en[NBR_WORD_MASK_HIGH]),
-      .we   (word_write[NBR_WORD_MASK_HIGH]),
+      .en   (1'b1),
+      .we   (word_write_q[NBR_WORD_MASK_HIGH]),
       .addr (word_addr[NBR_WORD_MASK_HIGH]),
       .wdata(write_data_q[MASK_HALF_W-1:0]),
       .rdata(mask_high_s2)
@@ -149,8 +147,8 @@ module vmt_ident_eval
   ) u_m2_ram (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (word_en[NBR_WORD_M2]),
-      .we   (word_write[NBR_WORD_M2]),
+      .en   (1'b1),
+      .we   (word_write_q[NBR_WORD_M2]),
       .addr (word_addr[NBR_WORD_M2]),
       .wdata(write_data_q[M2_NBRS_W-1:0]),
       .rdata(m2_nbrs_s2)
