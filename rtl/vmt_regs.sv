@@ -199,126 +199,133 @@ module vmt_regs
   // ==========================================================================
   // Address decode
   // ==========================================================================
+  // paddr arrives late in the setup cycle, so every region and every control
+  // word is decoded from it in parallel, and the reply is built from these
+  // one-hot terms rather than from the encoded addr_sel.
+  localparam logic [PAGE_WORDS-1:0] PAGE_MAPPED = PAGE_WORDS'(64'h0000_0000_007F_0F7F);
+  localparam logic [PAGE_WORDS-1:0] PAGE_READ_ONLY = PAGE_WORDS'(64'h0000_0000_0000_0F05);
+  localparam logic [PAGE_WORDS-1:0] PAGE_SHADOW = PAGE_WORDS'(64'h0000_0000_007F_0000);
+
+  logic                  aligned;
+  logic                  in_page;
+  logic [PAGE_WORDS-1:0] page_word;
+  logic                  in_counters;
+  logic                  in_geo;
+  logic                  in_nbr;
+  logic                  in_m1win;
+  logic                  in_pt;
+  logic                  in_spy;
+
+  assign aligned = (paddr[1:0] == 2'b00);
+  assign in_page = aligned && (paddr[15:8] == 8'h00);
+  assign in_counters = aligned && (paddr[15:8] == 8'h01) && (paddr[7:2] < 6'(NUM_COUNTERS));
+  assign in_geo = aligned && (paddr[15:10] == 6'b0000_01) && (paddr[9:2] < 8'(NUM_SECTORS));
+  assign in_nbr = aligned && (paddr[15:12] == 4'h1) && (paddr[11:4] < 8'(NUM_SECTORS));
+  assign in_m1win = aligned && (paddr[15:12] == 4'h2) && (paddr[11:10] != 2'd3) &&
+      (paddr[9:2] < 8'(NUM_SECTORS));
+  assign in_pt = aligned && (paddr[15:12] == 4'h4);
+  assign in_spy = aligned && (paddr[15:8] == 8'h80) &&
+      ((paddr[7:2] < 6'(SPY_BUF_WORDS)) || (paddr[7:2] == SPY_CMD_ADDR));
+
+  always_comb begin
+    for (int word = 0; word < PAGE_WORDS; word++) begin
+      page_word[word] = in_page && PAGE_MAPPED[word] && (paddr[PAGE_IDX_W+1:2] == PAGE_IDX_W'(word));
+    end
+  end
+
+  // selection kept for the access cycle
+  function automatic reg_sel_e page_sel(input int unsigned word);
+    unique case (word)
+      WORD_ID:          return SEL_ID;
+      WORD_CTRL:        return SEL_CTRL;
+      WORD_STATUS:      return SEL_STATUS;
+      WORD_ERR:         return SEL_ERR;
+      WORD_IRQ_EN:      return SEL_IRQ_EN;
+      WORD_HALF:        return SEL_HALF;
+      WORD_FREEZE_MASK: return SEL_FREEZE_MASK;
+      WORD_LANE_ERR0:   return SEL_LANE_ERR0;
+      WORD_LANE_ERR1:   return SEL_LANE_ERR1;
+      WORD_NOT_READY0:  return SEL_NOT_READY0;
+      WORD_NOT_READY1:  return SEL_NOT_READY1;
+      WORD_MODE:        return SEL_MODE;
+      WORD_CAP:         return SEL_CAP;
+      WORD_LATENCY:     return SEL_LATENCY;
+      WORD_THRESHOLD:   return SEL_THRESHOLD;
+      WORD_RESTART_ID:  return SEL_RESTART_ID;
+      WORD_FOI_X:       return SEL_FOI_X;
+      WORD_FOI_Y:       return SEL_FOI_Y;
+      default:          return SEL_NONE;
+    endcase
+  endfunction
+
   reg_sel_e addr_sel;
 
   always_comb begin
     addr_sel = SEL_NONE;
-    if (paddr[15:8] == 8'h00) begin
-      unique case (paddr[7:0])
-        8'h00:   addr_sel = SEL_ID;
-        8'h04:   addr_sel = SEL_CTRL;
-        8'h08:   addr_sel = SEL_STATUS;
-        8'h0C:   addr_sel = SEL_ERR;
-        8'h10:   addr_sel = SEL_IRQ_EN;
-        8'h14:   addr_sel = SEL_HALF;
-        8'h18:   addr_sel = SEL_FREEZE_MASK;
-        8'h20:   addr_sel = SEL_LANE_ERR0;
-        8'h24:   addr_sel = SEL_LANE_ERR1;
-        8'h28:   addr_sel = SEL_NOT_READY0;
-        8'h2C:   addr_sel = SEL_NOT_READY1;
-        8'h40:   addr_sel = SEL_MODE;
-        8'h44:   addr_sel = SEL_CAP;
-        8'h48:   addr_sel = SEL_LATENCY;
-        8'h4C:   addr_sel = SEL_THRESHOLD;
-        8'h50:   addr_sel = SEL_RESTART_ID;
-        8'h54:   addr_sel = SEL_FOI_X;
-        8'h58:   addr_sel = SEL_FOI_Y;
-        default: addr_sel = SEL_NONE;
-      endcase
-    end else if (paddr[15:8] == 8'h01) begin
-      if (paddr[7:2] < 6'(NUM_COUNTERS)) begin
-        addr_sel = SEL_COUNTER;
-      end
-    end else if (paddr[15:10] == 6'b0000_01) begin
-      if (paddr[9:2] < 8'(NUM_SECTORS)) begin
-        addr_sel = SEL_GEO;
-      end
-    end else if (paddr[15:12] == 4'h1) begin
-      if (paddr[11:4] < 8'(NUM_SECTORS)) begin
-        addr_sel = SEL_NBR;
-      end
-    end else if (paddr[15:12] == 4'h2) begin
-      if ((paddr[11:10] != 2'd3) && (paddr[9:2] < 8'(NUM_SECTORS))) begin
-        addr_sel = SEL_M1WIN;
-      end
-    end else if (paddr[15:12] == 4'h4) begin
-      addr_sel = SEL_PT;
-    end else if (paddr[15:8] == 8'h80) begin
-      if ((paddr[7:2] < 6'(SPY_BUF_WORDS)) || (paddr[7:2] == SPY_CMD_ADDR)) begin
-        addr_sel = SEL_SPY;
+    for (int word = 0; word < PAGE_WORDS; word++) begin
+      if (page_word[word]) begin
+        addr_sel = page_sel(word);
       end
     end
-    if (paddr[1:0] != 2'b00) begin
-      addr_sel = SEL_NONE;
+    if (in_counters) begin
+      addr_sel = SEL_COUNTER;
+    end
+    if (in_geo) begin
+      addr_sel = SEL_GEO;
+    end
+    if (in_nbr) begin
+      addr_sel = SEL_NBR;
+    end
+    if (in_m1win) begin
+      addr_sel = SEL_M1WIN;
+    end
+    if (in_pt) begin
+      addr_sel = SEL_PT;
+    end
+    if (in_spy) begin
+      addr_sel = SEL_SPY;
     end
   end
 
   // ==========================================================================
   // Refusals
   // ==========================================================================
-  logic addr_read_only;
+  logic addr_mapped;
   logic addr_write_only;
   logic shadow_range_err;
+  logic write_err;
   logic access_err;
+  logic spy_accept;
 
-  assign addr_read_only = (addr_sel == SEL_ID) || (addr_sel == SEL_STATUS) ||
-      (addr_sel == SEL_LANE_ERR0) || (addr_sel == SEL_LANE_ERR1) ||
-      (addr_sel == SEL_NOT_READY0) || (addr_sel == SEL_NOT_READY1);
-  assign addr_write_only = (addr_sel == SEL_GEO) || (addr_sel == SEL_NBR) ||
-      (addr_sel == SEL_M1WIN) || (addr_sel == SEL_PT);
+  assign addr_mapped = (|page_word) || in_counters || in_geo || in_nbr || in_m1win || in_pt ||
+      in_spy;
+  assign addr_write_only = in_geo || in_nbr || in_m1win || in_pt;
 
-  always_comb begin
-    shadow_range_err = 1'b0;
-    unique case (addr_sel)
-      SEL_MODE: shadow_range_err = (pwdata[5:4] == 2'd3);
-      SEL_CAP: shadow_range_err = (pwdata < APB_DATA_W'(1)) || (pwdata > APB_DATA_W'(MAX_CAND));
-      SEL_LATENCY:
-      shadow_range_err = (pwdata < APB_DATA_W'(LAT_MIN)) || (pwdata > APB_DATA_W'(LAT_MAX));
-      default: shadow_range_err = 1'b0;
-    endcase
-  end
+  assign shadow_range_err =
+      (page_word[WORD_MODE] && (pwdata[5:4] == 2'd3)) ||
+      (page_word[WORD_CAP] && ((pwdata < APB_DATA_W'(1)) || (pwdata > APB_DATA_W'(MAX_CAND)))) ||
+      (page_word[WORD_LATENCY] &&
+       ((pwdata < APB_DATA_W'(LAT_MIN)) || (pwdata > APB_DATA_W'(LAT_MAX))));
 
-  always_comb begin
-    access_err = 1'b0;
-    if (addr_sel == SEL_NONE) begin
-      access_err = 1'b1;
-    end else if (!pwrite) begin
-      access_err = addr_write_only;
-    end else begin
-      unique case (addr_sel)
-        SEL_CTRL: begin
-          access_err = (pwdata[1] && commit_pending_q) || (pwdata[2] && lut_pending_q);
-        end
-        SEL_MODE, SEL_CAP, SEL_LATENCY, SEL_THRESHOLD, SEL_RESTART_ID, SEL_FOI_X, SEL_FOI_Y: begin
-          access_err = commit_pending_q || shadow_range_err;
-        end
-        SEL_HALF, SEL_GEO, SEL_NBR, SEL_M1WIN: begin
-          access_err = !block_idle;
-        end
-        SEL_PT: begin
-          access_err = lut_pending_q || dec_regs_lut_busy[!active_lut_bank_q];
-        end
-        default: begin
-          access_err = addr_read_only;
-        end
-      endcase
-      if (pstrb != '1) begin
-        access_err = 1'b1;
-      end
-    end
-  end
+  assign write_err = (pstrb != '1) || ((page_word & PAGE_READ_ONLY) != '0) ||
+      (page_word[WORD_CTRL] && ((pwdata[1] && commit_pending_q) || (pwdata[2] && lut_pending_q))) ||
+      (((page_word & PAGE_SHADOW) != '0) && commit_pending_q) || shadow_range_err ||
+      ((page_word[WORD_HALF] || in_geo || in_nbr || in_m1win) && !block_idle) ||
+      (in_pt && (lut_pending_q || dec_regs_lut_busy[!active_lut_bank_q]));
+
+  assign access_err = !addr_mapped || (pwrite ? write_err : addr_write_only);
+
+  // A spy window access is refused here only for its strobes.
+  assign spy_accept = in_spy && !(pwrite && (pstrb != '1));
 
   // ==========================================================================
   // Read data
   // ==========================================================================
-  // The data is indexed by paddr directly rather than by addr_sel, because
-  // paddr arrives late in the setup cycle. Every refused read selects a word
-  // that reads as zero, so the refusal decode stays off this path.
+  // Every refused read selects no word, so it reads as zero without the
+  // refusal decode on this path.
   logic [        PAGE_WORDS-1:0][APB_DATA_W-1:0] page_words;
   logic [(1<<COUNTER_IDX_W)-1:0][APB_DATA_W-1:0] counter_words;
   logic [        APB_DATA_W-1:0]                 status_word;
-  logic                                          page_hit;
-  logic                                          counter_hit;
   logic [        APB_DATA_W-1:0]                 read_data;
 
   assign status_word = {
@@ -381,11 +388,20 @@ module vmt_regs
     end
   end
 
-  assign page_hit = (paddr[15:8] == 8'h00) && (paddr[1:0] == 2'b00) && !pwrite;
-  assign counter_hit = (paddr[15:8] == 8'h01) && (paddr[7:6] == 2'b00) && (paddr[1:0] == 2'b00) &&
-      !pwrite;
-  assign read_data = (page_hit ? page_words[paddr[PAGE_IDX_W+1:2]] : '0) |
-      (counter_hit ? counter_words[paddr[COUNTER_IDX_W+1:2]] : '0);
+  always_comb begin
+    read_data = '0;
+    for (int word = 0; word < PAGE_WORDS; word++) begin
+      if (page_word[word]) begin
+        read_data = read_data | page_words[word];
+      end
+    end
+    if (in_counters) begin
+      read_data = read_data | counter_words[paddr[COUNTER_IDX_W+1:2]];
+    end
+    if (pwrite) begin
+      read_data = '0;
+    end
+  end
 
   // ==========================================================================
   // APB transfer
@@ -421,10 +437,10 @@ module vmt_regs
         apb_write_q   <= pwrite;
         apb_index_q   <= paddr[TBL_INDEX_W+1:2];
         apb_wdata_q   <= pwdata;
-        reply_q       <= !((addr_sel == SEL_SPY) && !access_err);
+        reply_q       <= !spy_accept;
         reply_err_q   <= access_err;
         reply_rdata_q <= read_data;
-        spy_wait_q    <= (addr_sel == SEL_SPY) && !access_err;
+        spy_wait_q    <= spy_accept;
       end else if (spy_done) begin
         reply_q       <= 1'b1;
         reply_err_q   <= spy_regs_resp.err;
