@@ -121,35 +121,38 @@ after it.
 6 Memories and register files
 =============================
 
-Every array that is read through one address per cycle is placed behind the
-single-port wrapper ``vmt_ram_sp``. The wrapper keeps an array of 4,096 bits
-or fewer in flops and builds a larger one from ASAP7 fakeram macros. Its read
-data appears in the cycle after the read and holds until the next read.
+Every array that is read through one address per cycle is placed behind a RAM
+wrapper. The single-port wrapper ``vmt_ram_sp`` keeps an array of 4,096 bits
+or fewer in flops and builds a larger one from ASAP7 fakeram macros. The
+one-read one-write wrapper ``vmt_ram_1r1w`` is built from flops only and
+refuses a larger array at elaboration. In both, read data appears in the cycle
+after the read and holds until the next read.
 
-.. table:: Arrays behind the RAM wrapper
+.. table:: Arrays behind the RAM wrappers
 
-   ===========================  ===============  ======================  ======
-   Array                        Module           Words × bits            Form
-   ===========================  ===============  ======================  ======
-   pT tables, 4 copies × 2      vmt_pt_lut       8 × 1,024 × 32          macros
-   candidate rows               vmt_dispatch     16 × 408                macros
-   M1 windows                   vmt_dispatch     1,024 × 32              macros
-   input spy RAM                vmt_spy          512 × 256               macros
-   output spy RAM               vmt_spy          128 × 64                macros
-   neighbour entry words        vmt_ident_eval   28 × 4 × 8 × 16 or 32   flops
-   ===========================  ===============  ======================  ======
+   ======================  ==============  ======================  ======  ======
+   Array                   Module          Words × bits            Ports   Form
+   ======================  ==============  ======================  ======  ======
+   pT tables, 4 × 2 banks  vmt_pt_lut      8 × 1,024 × 32          sp      macros
+   candidate rows          vmt_dispatch    16 × 408                sp      macros
+   M1 windows              vmt_dispatch    1,024 × 32              sp      macros
+   input spy RAM           vmt_spy         512 × 256               sp      macros
+   output spy RAM          vmt_spy         128 × 64                sp      macros
+   neighbour entry words   vmt_ident_eval  28 × 4 × 8 × 16 or 32   1r1w    flops
+   ======================  ==============  ======================  ======  ======
 
 Each evaluator holds the neighbour entries of its eight seeds in four
 wrappers, one per 32-bit register word (sections, mask 31:0, mask 63:32 and
 the M2 neighbours), because software writes the words one at a time and the
-wrapper has no write mask. The section RAM is 16 bits wide. Phase p
-reads entry p of every word in cycle s1, and the RAM output register is the
-stage 2 entry register. Table writes are
-refused unless the block is idle, so a write never meets a phase read and one
-port serves both. A neighbour write is registered once inside the evaluator
-before it reaches the RAM, which puts it in the RAM in cycle a + 2 after
-access cycle a. No crossing can observe this, because the block must first be
-enabled by a later transfer.
+wrappers have no write mask. The section RAM is 16 bits wide. The read port
+takes ``phase_s1`` as its address in every cycle, and its output register is
+the stage 2 entry register. Stage 2 ignores the entry outside valid phases.
+The write port takes a registered copy of the matched table write, so a
+neighbour write reaches the RAM in cycle a + 2 after access cycle a. Table
+writes are refused unless the block is idle, and the block must be enabled by
+a later transfer before a crossing can read the entry, so no crossing can
+observe the extra cycle. A single port would need an address multiplexer in
+front of the write decode, which missed the clock in ``make synth``.
 
 The arrays below stay register files, because they need more than one port
 or must be reset.

@@ -42,13 +42,12 @@ module vmt_ident_eval
   localparam int unsigned MASK_HALF_W = WIN_W / 2;
   localparam int unsigned M2_NBRS_W = NUM_M2_NBR * $bits(m2_nbr_t);
 
-  logic [NUM_PHASES-1:0]              phase_match;
-  logic                               nbr_write;
-  logic [   PHASE_W-1:0]              write_phase;
-  logic [   PHASE_W-1:0]              write_phase_q;
-  logic [APB_DATA_W-1:0]              write_data_q;
-  logic [ NBR_WORDS-1:0]              word_write_q;
-  logic [ NBR_WORDS-1:0][PHASE_W-1:0] word_addr;
+  logic [NUM_PHASES-1:0] phase_match;
+  logic                  nbr_write;
+  logic [   PHASE_W-1:0] write_phase;
+  logic [   PHASE_W-1:0] write_phase_q;
+  logic [APB_DATA_W-1:0] write_data_q;
+  logic [ NBR_WORDS-1:0] word_write_q;
 
   for (genvar phase = 0; phase < NUM_PHASES; phase++) begin : g_match
     localparam int unsigned SEED = NUM_EVAL * phase + EVAL;
@@ -89,69 +88,64 @@ module vmt_ident_eval
     end
   end
 
-  // A write never meets a phase read, so one port serves both. The port reads
-  // in every cycle without a write, because stage 2 ignores the entry outside
-  // valid phases. This keeps phase_valid_s1 off the RAM output enables.
-  for (genvar word = 0; word < NBR_WORDS; word++) begin : g_word_port
-    assign word_addr[word] = word_write_q[word] ? write_phase_q : phase_s1;
-  end
-
-  // one RAM per entry word, as the words are written one at a time
+  // One RAM per entry word, as the words are written one at a time. The read
+  // port runs in every cycle, because stage 2 ignores the entry outside valid
+  // phases, and this keeps phase_valid_s1 off the RAM output enables.
   logic [ SECTIONS_W-1:0] sections_s2;
   logic [MASK_HALF_W-1:0] mask_low_s2;
   logic [MASK_HALF_W-1:0] mask_high_s2;
   logic [  M2_NBRS_W-1:0] m2_nbrs_s2;
 
-  vmt_ram_sp #(
+  vmt_ram_1r1w #(
       .DEPTH(NUM_PHASES),
       .WIDTH(SECTIONS_W)
   ) u_sections_ram (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (1'b1),
-      .we   (word_write_q[NBR_WORD_SECTIONS]),
-      .addr (word_addr[NBR_WORD_SECTIONS]),
-      .wdata(write_data_q[SECTIONS_W-1:0]),
-      .rdata(sections_s2)
+      .clk    (clk),
+      .rd_en  (1'b1),
+      .rd_addr(phase_s1),
+      .rd_data(sections_s2),
+      .wr_en  (word_write_q[NBR_WORD_SECTIONS]),
+      .wr_addr(write_phase_q),
+      .wr_data(write_data_q[SECTIONS_W-1:0])
   );
 
-  vmt_ram_sp #(
+  vmt_ram_1r1w #(
       .DEPTH(NUM_PHASES),
       .WIDTH(MASK_HALF_W)
   ) u_mask_low_ram (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (1'b1),
-      .we   (word_write_q[NBR_WORD_MASK_LOW]),
-      .addr (word_addr[NBR_WORD_MASK_LOW]),
-      .wdata(write_data_q[MASK_HALF_W-1:0]),
-      .rdata(mask_low_s2)
+      .clk    (clk),
+      .rd_en  (1'b1),
+      .rd_addr(phase_s1),
+      .rd_data(mask_low_s2),
+      .wr_en  (word_write_q[NBR_WORD_MASK_LOW]),
+      .wr_addr(write_phase_q),
+      .wr_data(write_data_q[MASK_HALF_W-1:0])
   );
 
-  vmt_ram_sp #(
+  vmt_ram_1r1w #(
       .DEPTH(NUM_PHASES),
       .WIDTH(MASK_HALF_W)
   ) u_mask_high_ram (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (1'b1),
-      .we   (word_write_q[NBR_WORD_MASK_HIGH]),
-      .addr (word_addr[NBR_WORD_MASK_HIGH]),
-      .wdata(write_data_q[MASK_HALF_W-1:0]),
-      .rdata(mask_high_s2)
+      .clk    (clk),
+      .rd_en  (1'b1),
+      .rd_addr(phase_s1),
+      .rd_data(mask_high_s2),
+      .wr_en  (word_write_q[NBR_WORD_MASK_HIGH]),
+      .wr_addr(write_phase_q),
+      .wr_data(write_data_q[MASK_HALF_W-1:0])
   );
 
-  vmt_ram_sp #(
+  vmt_ram_1r1w #(
       .DEPTH(NUM_PHASES),
       .WIDTH(M2_NBRS_W)
   ) u_m2_ram (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (1'b1),
-      .we   (word_write_q[NBR_WORD_M2]),
-      .addr (word_addr[NBR_WORD_M2]),
-      .wdata(write_data_q[M2_NBRS_W-1:0]),
-      .rdata(m2_nbrs_s2)
+      .clk    (clk),
+      .rd_en  (1'b1),
+      .rd_addr(phase_s1),
+      .rd_data(m2_nbrs_s2),
+      .wr_en  (word_write_q[NBR_WORD_M2]),
+      .wr_addr(write_phase_q),
+      .wr_data(write_data_q[M2_NBRS_W-1:0])
   );
 
   // ==========================================================================

@@ -1,6 +1,7 @@
 rtl/vmt_pkg.sv
 rtl/vmt_reset_sync.sv
 rtl/vmt_ram_sp.sv
+rtl/vmt_ram_1r1w.sv
 rtl/vmt_lane_fifo.sv
 rtl/vmt_align.sv
 rtl/vmt_ident_eval.sv
