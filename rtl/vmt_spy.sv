@@ -58,7 +58,8 @@ module vmt_spy
   localparam int unsigned BUF_WORDS = 29;
   localparam int unsigned WORDS_PER_CHUNK = CHUNK_W / WORD_W;
   localparam int unsigned LAST_CHUNK_HITS = HITS_W - (CHUNKS - 1) * CHUNK_W;
-  localparam logic [5:0] CMD_ADDR = 6'd32;
+  localparam int unsigned BUF_IDX_W = 5;
+  localparam logic [SPY_ADDR_W-1:0] CMD_ADDR = 6'd32;
 
   // input row, zero above
   typedef struct packed {
@@ -297,7 +298,7 @@ module vmt_spy
               end
             end else if (regs_spy_req.addr < 6'(BUF_WORDS)) begin
               if (!regs_spy_req.write) begin
-                resp_data_q <= buf_q[regs_spy_req.addr[4:0]];
+                resp_data_q <= buf_q[regs_spy_req.addr[BUF_IDX_W-1:0]];
               end
             end else begin
               resp_err_q <= 1'b1;
@@ -334,8 +335,8 @@ module vmt_spy
       buf_q <= '0;
     end else begin
       if (buf_apb_write) begin
-        buf_q[regs_spy_req.addr[4:0]] <= regs_spy_req.data &
-            IN_ROW_MASK[regs_spy_req.addr[4:0]*WORD_W+:WORD_W];
+        buf_q[regs_spy_req.addr[BUF_IDX_W-1:0]] <= regs_spy_req.data &
+            IN_ROW_MASK[regs_spy_req.addr[BUF_IDX_W-1:0]*WORD_W+:WORD_W];
       end
       if (in_read_owner_s1 == READ_COMMAND) begin
         for (int word = 0; word < WORDS_PER_CHUNK; word++) begin
