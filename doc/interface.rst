@@ -620,9 +620,10 @@ of the standby bank at 0x4000 + 4·a, entry 4a in bits 7:0. It is write-only.
    spy window access while the datapath uses that spy RAM      none
    ==========================================================  ============
 
-Only spy window accesses insert wait states, at least two each. Read data and
-PSLVERR are decided in the setup cycle, so an access that meets the release of
-reset takes one more wait state.
+Every access completes without wait states, except a spy window access with
+all four strobes set, which inserts at least two. Read data and PSLVERR are
+decided in the setup cycle, so an access that meets the release of reset takes
+one more wait state.
 
 10.7 Register side effects
 --------------------------

@@ -182,4 +182,4 @@ word that reads as zero, so the refusal decode is not on the read data path.
 Read data, ``pready`` and ``pslverr`` leave the reply flops, and ``irq`` leaves
 a flop loaded from the next values of ERR and IRQ_EN. A spy window response is
 copied into the reply flops before it is driven, which adds one wait state to
-every spy window access.
+every spy window access that reaches the spy.

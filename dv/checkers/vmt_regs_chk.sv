@@ -39,12 +39,18 @@ module vmt_regs_chk
     input logic                lut_pending_q
 );
 
+  localparam logic [SPY_ADDR_W-1:0] SPY_BUF_WORDS = 6'd29;
+  localparam logic [SPY_ADDR_W-1:0] SPY_CMD_WORD = 6'd32;
+
   logic spy_addr;
+  logic spy_word;
   logic standby_busy;
   logic standby_lut_busy;
   logic datapath_idle;
 
   assign spy_addr = (paddr[15:8] == 8'h80);
+  assign spy_word = spy_addr && (paddr[1:0] == 2'b00) &&
+      ((paddr[7:2] < SPY_BUF_WORDS) || (paddr[7:2] == SPY_CMD_WORD));
   assign standby_busy = dec_regs_bank_busy[!regs_all_active_bank];
   assign standby_lut_busy = dec_regs_lut_busy[!regs_all_active_lut_bank];
   assign datapath_idle = !regs_align_enable && !align_regs_status.reading &&
@@ -97,6 +103,11 @@ module vmt_regs_chk
   ) && $past(
       psel && !penable
   ) && psel && penable && !spy_addr |-> pready);
+
+  // An accepted spy access is answered through the reply flops after the spy.
+  a_spy_two_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && !penable && spy_word && !(pwrite && (pstrb != '1)) |=> !pready ##1 !pready);
 
   // Checked through reset on purpose, because no transfer may complete in it.
   a_no_ready_in_reset :
