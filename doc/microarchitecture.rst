@@ -241,3 +241,69 @@ of a bank into one register, which drives the sixteen macros of that bank.
 All copies write in the same cycle, so no lookup can see an entry in two states. The register file only
 writes the standby bank, and the pool checker asserts that no lookup reads the
 written bank in the cycle of the port write or in the cycle after it.
+
+8 Memories and register files
+=============================
+
+Every array that is read through one address per cycle is placed behind a RAM
+wrapper. The single-port wrapper ``vmt_ram_sp`` keeps an array of 4,096 bits
+or fewer in flops and builds a larger one from ASAP7 fakeram macros. The
+one-read one-write wrapper ``vmt_ram_1r1w`` is built from flops only and
+refuses a larger array at elaboration. In both, read data appears in the cycle
+after the read and holds until the next read.
+
+.. table:: Arrays behind the RAM wrappers
+
+   ======================  ==============  ======================  ======  ======
+   Array                   Module          Words × bits            Ports   Form
+   ======================  ==============  ======================  ======  ======
+   pT tables, 4 × 2 banks  vmt_pt_lut      8 × 1,024 × 32          sp      macros
+   candidate rows          vmt_dispatch    16 × 408                sp      macros
+   M1 windows              vmt_dispatch    1,024 × 32              sp      macros
+   input spy RAM           vmt_spy         512 × 256               sp      macros
+   output spy RAM          vmt_spy         128 × 64                sp      macros
+   neighbour entry words   vmt_ident_eval  28 × 4 × 8 × 16 or 32   1r1w    flops
+   ======================  ==============  ======================  ======  ======
+
+Each evaluator holds the neighbour entries of its eight seeds in four
+wrappers, one per 32-bit register word (sections, mask 31:0, mask 63:32 and
+the M2 neighbours), because software writes the words one at a time and the
+wrappers have no write mask. The section RAM is 16 bits wide. The read port
+takes ``phase_s1`` as its address in every cycle, and its output register is
+the stage 2 entry register. Stage 2 ignores the entry outside valid phases.
+The write port takes a registered copy of the matched table write, so a
+neighbour write reaches the RAM in cycle a + 2 after access cycle a. Table
+writes are refused unless the block is idle, and the block must be enabled by
+a later transfer before a crossing can read the entry, so no crossing can
+observe the extra cycle. A single port would need an address multiplexer in
+front of the write decode, which missed the clock in ``make synth``.
+
+The arrays below stay register files, because they need more than one port
+or must be reset.
+
+.. table:: Register files
+
+   ===================  ============  ===============================================
+   Array                Module        Reason
+   ===================  ============  ===============================================
+   geometry table       vmt_dispatch  eight sectors of a candidate are read per cycle
+   gatherer slots       vmt_gather    several writers and readers in one cycle
+   decision ring        vmt_decision  several writers and readers in one cycle
+   lane FIFOs           vmt_align     the head is read in the cycle of its pointer,
+                                      for the pop decision
+   spy row buffer       vmt_spy       eight words are written at once from the input
+                                      spy RAM
+   admitted crossings   vmt_spy       control state, reset with the block
+   ===================  ============  ===============================================
+
+9 Register file timing
+======================
+
+The APB address and data arrive late in the setup cycle, so the register file
+indexes its read data by ``paddr`` directly. The control page and the
+counters are each one indexed word array. A refused read always selects a
+word that reads as zero, so the refusal decode is not on the read data path.
+Read data, ``pready`` and ``pslverr`` leave the reply flops, and ``irq`` leaves
+a flop loaded from the next values of ERR and IRQ_EN. A spy window response is
+copied into the reply flops before it is driven, which adds one wait state to
+every spy window access that reaches the spy.
