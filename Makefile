@@ -50,7 +50,7 @@ $(BUILD)/sim/top.f: $(RTL_F) $(MACROS) $(CHECKERS)
 	cat $(RTL_F) > $@
 	for f in $(MACROS) $(CHECKERS); do echo $$f >> $@; done
 
-UNIT_BENCHES := ident track gather
+UNIT_BENCHES := ident track gather counter
 TOP_TESTS    := $(basename $(notdir $(sort $(wildcard dv/tb/test_top_*.py))))
 
 test: test-model test-unit test-top
@@ -71,6 +71,9 @@ $(BUILD)/unit/track/results.xml: dv/unit/track/files.f $(RTL_SRCS) dv/unit/track
 
 $(BUILD)/unit/gather/results.xml: dv/unit/gather/files.f $(RTL_SRCS) dv/unit/gather/*.py dv/model/*.py
 	$(call cocotb_run,$(BUILD)/unit/gather,dv/unit/gather/files.f,vmt_gather,test_gather,$(ROOT)/dv/unit/gather:$(PYPATH),$(SEED))
+
+$(BUILD)/unit/counter/results.xml: dv/unit/counter/files.f $(RTL_SRCS) dv/unit/counter/*.py dv/unit/vmt_bench.py
+	$(call cocotb_run,$(BUILD)/unit/counter,dv/unit/counter/files.f,vmt_regs_counter,test_counter,$(ROOT)/dv/unit/counter:$(PYPATH),$(SEED))
 
 test-top: $(foreach t,$(TOP_TESTS),$(BUILD)/top/$(t)/results.xml)
 
