@@ -36,9 +36,16 @@ REG = {
     'HALF': 0x014, 'FREEZE_MASK': 0x018, 'MODE': 0x040, 'CAP': 0x044,
     'LATENCY': 0x048, 'PT_THRESHOLD': 0x04C, 'RESTART_ID': 0x050,
     'FOI_X': 0x054, 'FOI_Y': 0x058, 'PT_BASE': 0x4000, 'SPY_BUF': 0x8000,
-    'SPY_CMD': 0x8080,
+    'SPY_CMD': 0x8080, 'LANE_ERR0': 0x020, 'LANE_ERR1': 0x024, 'NOT_READY0': 0x028,
+    'NOT_READY1': 0x02C, 'CNT_BASE': 0x100,
 }
 ID_VALUE = 0x564D5450
+
+COUNTER_NAMES = ('words', 'lost', 'recovery', 'late') + tuple('flag%d' % i for i in range(8))
+COUNTER_MAX = 0xFFFFFFFF
+READ_WINDOW = 3
+SNAPSHOT_HISTORY = 64
+LOW_LANES = 32
 
 SHADOW_RESET = {
     'MODE': 0, 'CAP': 12, 'LATENCY': 200, 'PT_THRESHOLD': 0, 'RESTART_ID': 0,
@@ -201,6 +208,16 @@ class VmtModel:
         self.freeze_mask = 0
         self.irq_en = 0
         self.err = 0
+        self.err_maybe = 0
+        self.err_written = cycle
+        self.last_error_lanes = []
+        self.event_totals = dict.fromkeys(COUNTER_NAMES, 0)
+        self.event_maybe = dict.fromkeys(COUNTER_NAMES, 0)
+        self.counter_base = dict.fromkeys(COUNTER_NAMES, 0)
+        self.counter_cleared = dict.fromkeys(COUNTER_NAMES, cycle)
+        self.clear_slack = dict.fromkeys(COUNTER_NAMES, 0)
+        self.unresolved = []
+        self.snapshots = {}
 
         self.fifos = [deque() for _ in range(NUM_LANES)]
         self.lane_overflow = [False] * NUM_LANES
@@ -241,6 +258,7 @@ class VmtModel:
         self.replies = []
         self.requests = []
         self.apb = []
+        self._snapshot_registers(cycle)
 
     # =========================================================================
     # Inputs of one cycle
@@ -294,6 +312,7 @@ class VmtModel:
             self.in_flight.popleft()
 
         self._apply_apb(cycle)
+        self._snapshot_registers(cycle)
         self.lane_words = []
         self.replies = []
         self.requests = []
@@ -346,8 +365,16 @@ class VmtModel:
             if data & 4 and lut_pending:
                 return True, 0
             return False, 0
-        if addr in (REG['STATUS'], 0x20, 0x24, 0x28, 0x2C):
+        if addr == REG['STATUS']:
             return write, None
+        if addr in (REG['LANE_ERR0'], REG['LANE_ERR1'], REG['NOT_READY0'], REG['NOT_READY1']):
+            return write, None if write else self._lane_read(addr)
+        if addr == REG['ERR'] and not write:
+            return False, self._err_read()
+        if addr == REG['IRQ_EN'] and not write:
+            return False, self.irq_en
+        if addr == REG['FREEZE_MASK'] and not write:
+            return False, self.freeze_mask
         if addr == REG['HALF']:
             if not write:
                 return False, self.half
@@ -368,8 +395,10 @@ class VmtModel:
             if name == 'MODE' and (value >> 4) & 3 == 3:
                 return True, 0
             return False, 0
-        if 0x100 <= addr <= 0x12C:
-            return False, None
+        if REG['CNT_BASE'] <= addr < REG['CNT_BASE'] + 4 * len(COUNTER_NAMES):
+            if write:
+                return False, 0
+            return False, self._counter_read(COUNTER_NAMES[(addr - REG['CNT_BASE']) // 4])
         static = (0x400 <= addr < 0x400 + 4 * 224 or 0x1000 <= addr < 0x1000 + 16 * 224
                   or (0x2000 <= addr <= 0x2BFC and ((addr - 0x2000) // 4) % 256 < 224))
         if static:
@@ -419,6 +448,18 @@ class VmtModel:
                 self.irq_en = data & 0xFF
             elif addr == REG['ERR']:
                 self.err &= ~data
+                self.err_maybe &= ~data
+                self.err_written = cycle
+            elif REG['CNT_BASE'] <= addr < REG['CNT_BASE'] + 4 * len(COUNTER_NAMES):
+                # events of the access cycle and the one before may or may not survive
+                # the clear, as the datasheet only says the clear wins in its own cycle
+                name = COUNTER_NAMES[(addr - REG['CNT_BASE']) // 4]
+                total = self._event_total(name)
+                earlier = self.snapshots.get(cycle - 2, {}).get('totals', {}).get(name, total)
+                self.counter_base[name] = total
+                self.event_maybe[name] = 0
+                self.clear_slack[name] = total - earlier
+                self.counter_cleared[name] = cycle
             elif 0x4000 <= addr <= 0x4FFC:
                 table = self.pt_tables[1 - self.lut_active]
                 base = 4 * ((addr - 0x4000) // 4)
@@ -924,6 +965,7 @@ class VmtModel:
         self.spy_busy.pop(cycle - SPY_HISTORY, None)
 
     def _record_output(self, crossing):
+        self._count_word(crossing)
         if crossing.spy:
             self.spy_out[crossing.ident] = crossing
 
@@ -931,3 +973,138 @@ class VmtModel:
         flags = (crossing.word >> 24) & 0xFF
         if flags & self.freeze_mask and not self.freeze:
             self._freeze(crossing.release)
+
+
+    # =========================================================================
+    # Error register, interrupt and event counters
+    # =========================================================================
+    def _count_word(self, crossing):
+        self.event_totals['words'] += 1
+        if crossing.alternatives:
+            self.unresolved.append(crossing)
+            self._unresolved_maybe()
+        else:
+            self._count_flags(crossing.word)
+
+    def _count_flags(self, word):
+        flags = (word >> 24) & 0xFF
+        for bit in range(8):
+            if (flags >> bit) & 1:
+                self.event_totals['flag%d' % bit] += 1
+        self.err |= flags
+
+    def _unresolved_maybe(self):
+        # flags that only some of the allowed words carry stay open until the word is seen
+        self.err_maybe = 0
+        for name in COUNTER_NAMES[4:]:
+            self.event_maybe[name] = 0
+        for crossing in self.unresolved:
+            words = (crossing.word,) + tuple(crossing.alternatives)
+            some = 0
+            for word in words:
+                some |= (word >> 24) & 0xFF
+            self.err_maybe |= some
+            for bit in range(8):
+                if (some >> bit) & 1:
+                    self.event_maybe['flag%d' % bit] += 1
+        self.err_maybe &= ~self.err
+
+    def resolve_word(self, crossing, word):
+        """The word that left for a crossing with alternatives, as the testbench saw it."""
+        if crossing not in self.unresolved:
+            return
+        self.unresolved.remove(crossing)
+        self._count_flags(word)
+        self._unresolved_maybe()
+
+    def _event_total(self, name):
+        if name in ('lost', 'recovery', 'late'):
+            return self.counters[name]
+        return self.event_totals[name]
+
+    def not_ready_lanes(self):
+        hunting = self.state in ('hunt', 'wait')
+        restart_id = self.cfg.restart_id
+        mask = 0
+        for lane, fifo in enumerate(self.fifos):
+            if not fifo or (hunting and not is_marker(fifo[0], restart_id)):
+                mask |= 1 << lane
+        return mask
+
+    def _snapshot_registers(self, cycle):
+        counts = {}
+        totals = {}
+        for name in COUNTER_NAMES:
+            totals[name] = self._event_total(name)
+            low = max(totals[name] - self.counter_base[name], 0)
+            high = low + self.event_maybe[name] + self.clear_slack[name]
+            counts[name] = (min(low, COUNTER_MAX), min(high, COUNTER_MAX))
+        lane_err = 0
+        for lane in self.last_error_lanes:
+            lane_err |= 1 << lane
+        self.snapshots[cycle] = {'err': self.err, 'err_maybe': self.err_maybe,
+                                 'irq_en': self.irq_en, 'counts': counts, 'totals': totals,
+                                 'lane_err': lane_err,
+                                 'not_ready': self.not_ready_lanes()}
+        self.snapshots.pop(cycle - SNAPSHOT_HISTORY, None)
+
+    def _window(self, setup, since=None):
+        # a read decided in setup cycle s shows the state of one of the cycles s - 3 to s - 1
+        first = setup - READ_WINDOW
+        if since is not None:
+            first = max(first, since)
+        window = [self.snapshots[c] for c in range(first, setup) if c in self.snapshots]
+        if not window:
+            # the model does not step in reset, so the last state before it holds
+            earlier = [c for c in self.snapshots if c < setup]
+            if earlier:
+                window = [self.snapshots[max(earlier)]]
+        return window
+
+    def _err_read(self):
+        window = self._window(self.setup, self.err_written)
+        if not window:
+            return None
+        values = set()
+        for snap in window:
+            maybe = snap['err_maybe']
+            sub = maybe
+            while True:
+                values.add(snap['err'] | sub)
+                if sub == 0:
+                    break
+                sub = (sub - 1) & maybe
+        return frozenset(values)
+
+    def _counter_read(self, name):
+        window = self._window(self.setup, self.counter_cleared[name])
+        if not window:
+            return None
+        values = set()
+        for snap in window:
+            low, high = snap['counts'][name]
+            values.update(range(low, high + 1))
+        return frozenset(values)
+
+    def _lane_read(self, addr):
+        window = self._window(self.setup)
+        if not window:
+            return None
+        key = 'lane_err' if addr in (REG['LANE_ERR0'], REG['LANE_ERR1']) else 'not_ready'
+        shift = LOW_LANES if addr in (REG['LANE_ERR1'], REG['NOT_READY1']) else 0
+        return frozenset((snap[key] >> shift) & 0xFFFFFFFF for snap in window)
+
+    def irq_choices(self, cycle):
+        """Levels of irq allowed in cycle, from the register state of the three cycles before."""
+        window = self._window(cycle)
+        if not window:
+            return None
+        levels = set()
+        for snap in window:
+            if snap['err'] & snap['irq_en']:
+                levels.add(1)
+            elif snap['err_maybe'] & snap['irq_en']:
+                levels.update((0, 1))
+            else:
+                levels.add(0)
+        return levels

@@ -133,6 +133,9 @@ class Env:
         self.pending_reset = None
         self.reset_cycles = 0
         self._ready_driven = None
+        self.check_irq = False
+        self.irq_checks = 0
+        self.irq_levels = {}
 
     def _model_log(self, text):
         if self.verbose_model:
@@ -295,10 +298,20 @@ class Env:
                     self.error('APB %s 0x%04x: pslverr %s, expected %s'
                                % ('write' if done['write'] else 'read', done['addr'],
                                   done['slverr'], int(slverr)))
-                if not done['write'] and rdata is not None and not slverr and done['rdata'] != rdata:
-                    self.error('APB read 0x%04x: 0x%08x, expected 0x%08x'
-                               % (done['addr'], done['rdata'] or 0, rdata))
+                if (not done['write'] and rdata is not None and not slverr
+                        and not read_matches(done['rdata'], rdata)):
+                    self.error('APB read 0x%04x: 0x%08x, expected %s'
+                               % (done['addr'], done['rdata'] or 0, expected_text(rdata)))
             done['done'].set()
+
+        if self.check_irq:
+            levels = model.irq_choices(cycle)
+            level = value_of(dut.irq)
+            if levels is not None:
+                self.irq_checks += 1
+                self.irq_levels[level] = self.irq_levels.get(level, 0) + 1
+                if level not in levels:
+                    self.error('irq %s, expected %s' % (level, ' or '.join(map(str, sorted(levels)))))
 
         released = model.step(cycle)
         for text in model.errors:
@@ -332,6 +345,10 @@ class Env:
         self.words.append((cycle, dut_word, expected))
         fields = unpack_decision(dut_word)
         flags = fields['flags']
+        if dut_word in (expected.word,) + tuple(expected.alternatives):
+            self.model.resolve_word(expected, dut_word)
+        else:
+            self.model.resolve_word(expected, expected.word)
         if dut_word == expected.word:
             pass
         elif dut_word in expected.alternatives:
@@ -583,6 +600,19 @@ class Env:
     def assert_clean(self):
         self.report()
         assert not self.errors, '%d errors, first: %s' % (len(self.errors), self.errors[0])
+
+
+def read_matches(value, expected):
+    if isinstance(expected, frozenset):
+        return value in expected
+    return value == expected
+
+
+def expected_text(expected):
+    if isinstance(expected, frozenset):
+        return ' or '.join('0x%08x' % v for v in sorted(expected)[:4]) + (
+            ' ...' if len(expected) > 4 else '')
+    return '0x%08x' % expected
 
 
 def crossings_param(default):
