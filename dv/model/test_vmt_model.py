@@ -17,7 +17,7 @@ import vmt_algo  # noqa: E402
 import vmt_geometry  # noqa: E402
 from vmt_links import FrontEnd, LaneDriver, Responder  # noqa: E402
 from vmt_model import (VmtModel, unpack_decision, RESYNC, SYNC, TIMEOUT, MISSING, LATE,  # noqa: E402
-                       MISMATCH, OVERFLOW, REG)
+                       MISMATCH, OVERFLOW, REG, COUNTER_NAMES)
 from vmt_traffic import Traffic  # noqa: E402
 
 
@@ -531,3 +531,126 @@ def test_identify_matches_algo_on_lanes():
         assert count == crossing.count
         checked += 1
     assert checked > 100
+
+
+# =============================================================================
+# Error register, interrupt, counters and lane status
+# =============================================================================
+
+def read(bench, name):
+    """Prediction for a read set up in the cycle after the last one run."""
+    model = bench.model
+    model.cycle = bench.cycle + 2
+    err, value = model.apb_access(False, REG[name] if isinstance(name, str) else name, 0,
+                                  setup=bench.cycle + 1)
+    assert not err
+    return value
+
+
+def counter(name):
+    return REG['CNT_BASE'] + 4 * COUNTER_NAMES.index(name)
+
+
+def test_error_register_and_counters_follow_words():
+    bench = Bench(seed=61, plan=lambda n: {'empty': True})
+    enable(bench)
+    bench.run(4000)
+    bench.lanes.faults[(12, 450)] = 'flip0'
+    bench.run(10 * 640 - bench.cycle)
+    flags = 0
+    counts = [0] * 8
+    for _, crossing in bench.words:
+        word_flags = (crossing.word >> 24) & 0xFF
+        flags |= word_flags
+        for bit in range(8):
+            counts[bit] += (word_flags >> bit) & 1
+    assert flags == (1 << SYNC) | (1 << RESYNC)
+    assert read(bench, 'ERR') == frozenset({flags})
+    assert read(bench, counter('words')) == frozenset({len(bench.words)})
+    for bit in range(8):
+        assert read(bench, counter('flag%d' % bit)) == frozenset({counts[bit]})
+    model = bench.model
+    assert read(bench, counter('recovery')) == frozenset({1})
+    assert read(bench, counter('lost')) == frozenset({model.counters['lost']})
+    assert model.counters['lost'] > 0
+
+
+def test_error_clear_and_irq_levels():
+    bench = Bench(seed=62, plan=lambda n: {'empty': True})
+    enable(bench)
+    bench.run(3000)
+    model = bench.model
+    assert model.err == 1 << RESYNC and model.irq_choices(bench.cycle + 1) == {0}
+    bench.write('IRQ_EN', 1 << RESYNC)
+    bench.run(5)
+    assert model.irq_choices(bench.cycle + 1) == {1}
+    bench.write('IRQ_EN', 0xFF & ~(1 << RESYNC))
+    bench.run(1)
+    assert model.irq_choices(bench.cycle + 1) == {0, 1}
+    bench.run(4)
+    assert model.irq_choices(bench.cycle + 1) == {0}
+    bench.write('IRQ_EN', 0xFF)
+    bench.write('ERR', 0)
+    bench.run(5)
+    assert model.irq_choices(bench.cycle + 1) == {1} and model.err == 1 << RESYNC
+    bench.write('ERR', 1 << RESYNC)
+    bench.run(5)
+    assert model.irq_choices(bench.cycle + 1) == {0}
+    assert read(bench, 'ERR') == frozenset({0})
+
+
+def test_counter_clear_leaves_two_cycles_open():
+    bench = Bench(seed=63, plan=lambda n: {'empty': True})
+    enable(bench)
+    bench.run(3000)
+    model = bench.model
+    words = len(bench.words)
+    assert read(bench, counter('words')) == frozenset({words})
+
+    # clear in the cycle a word leaves: that word may or may not be counted
+    release = model.to_release[0].release
+    bench.run(release - bench.cycle - 1)
+    bench.write(counter('words'), 0x1234)
+    bench.run(1)
+    assert bench.words[-1][0] == release
+    assert read(bench, counter('words')) == frozenset({0, 1})
+    bench.run(95)
+    assert read(bench, counter('words')) == frozenset({9, 10})
+
+    # a clear five cycles after a word is exact
+    release = model.to_release[0].release
+    bench.run(release + 4 - bench.cycle)
+    bench.write(counter('words'), 0)
+    bench.run(1)
+    assert bench.words[-1][0] == release
+    assert read(bench, counter('words')) == frozenset({0})
+
+
+def test_lane_status_idle_hunting_and_error():
+    bench = Bench(seed=64, plan=lambda n: {'empty': True})
+    model = bench.model
+    bench.run(5)
+    assert read(bench, 'NOT_READY0') == frozenset({0xFFFFFFFF})
+    assert read(bench, 'NOT_READY1') == frozenset({0x00FFFFFF})
+    assert read(bench, 'LANE_ERR0') == frozenset({0})
+    bench.run(1500)
+
+    # hunting lanes drop words until their marker, and all heads are markers at the wait
+    enable(bench)
+    bench.run(200)
+    assert model.state == 'hunt' and read(bench, 'NOT_READY0') == frozenset({0xFFFFFFFF})
+    bench.run_until(lambda: model.state == 'wait')
+    bench.run(3)
+    assert read(bench, 'NOT_READY0') == frozenset({0}) and read(bench, 'NOT_READY1') == frozenset({0})
+
+    # flag errors on one lane of each half
+    bench.run_until(lambda: model.state == 'read')
+    bench.run(2000)
+    serial = bench.lanes.next_serial + 40
+    bench.lanes.faults[(7, serial)] = 'flip1'
+    bench.lanes.faults[(50, serial)] = 'flip1'
+    bench.run_until(lambda: model.counters['recovery'] == 1)
+    bench.run(3)
+    assert read(bench, 'LANE_ERR0') == frozenset({1 << 7})
+    assert read(bench, 'LANE_ERR1') == frozenset({1 << 18})
+    assert model.state == 'hunt' and 0 not in read(bench, 'NOT_READY0')
