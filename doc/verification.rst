@@ -295,6 +295,73 @@ The targets are measured by the tests below over ``VMT_XINGS`` crossings,
                                                          word, crossings lost per recovery
    ========  ==========================================  ==================================
 
+4.5 Register file
+-----------------
+
+The register file is tested at the top level by ``dv/tb/test_top_regs.py``.
+The model predicts ERR, IRQ_EN, FREEZE_MASK, LANE_ERR, NOT_READY and every
+event counter, and ``irq`` is compared with the model in every cycle of these
+tests.
+
+.. table:: Register-file tests
+
+   ========================================  =========================================
+   Test                                      Stimulus and checks
+   ========================================  =========================================
+   test_first_access_and_refused_accesses    seven accesses queued from the first
+                                             cycle after ``rst_n`` rises, then every
+                                             row of the PSLVERR table that needs no
+                                             traffic (unmapped and misaligned
+                                             addresses, write strobes, read-only
+                                             registers, write-only tables, range
+                                             checks on all 32 bits), nothing changed
+                                             afterwards, accepted edge values
+   test_refusals_under_traffic               static table and HALF writes outside
+                                             IDLE, shadow write and COMMIT while
+                                             COMMIT_PENDING, LUT_SWAP and pT write
+                                             while LUT_SWAP_PENDING, pT write while
+                                             the standby bank is in flight, spy
+                                             commands while the spy records
+   test_error_register_and_irq               RESYNC, SYNC, OVERFLOW, TIMEOUT, MISSING,
+                                             MISMATCH and LATE each left alone in ERR,
+                                             then enabled, masked, all enabled, ERR
+                                             written with zero and cleared, with
+                                             ``irq`` held steady for 40 cycles each
+                                             time, CNT_WORDS cleared under traffic,
+                                             every counter cleared after the stop
+   test_busy_irq                             request lanes held for 450 cycles at
+                                             L = 511 until BUSY, then the same ERR
+                                             and ``irq`` sequence for BUSY, loose
+   test_lane_status_hunting_and_error        NOT_READY, LANE_ERR, HALF and HUNTING
+                                             read through a first start, LANE_ERR
+                                             bits 3 and 45 and NOT_READY through the
+                                             recovery that follows, HALF write
+                                             refused while hunting
+   ========================================  =========================================
+
+Counter saturation cannot be reached at 32 bits in simulation, so it is
+tested in the unit bench ``dv/unit/counter`` with ``vmt_regs_counter`` at
+COUNT_W = 9, set in its file list. The bench accepts a count that follows
+either reading of section 10.7 (the increment added at the next edge, or held
+one cycle first), and the reading that held is printed in the log.
+
+.. table:: Counter unit tests
+
+   ====================================  =========================================
+   Test                                  Stimulus and checks
+   ====================================  =========================================
+   test_reset_value_and_single_events    zero after reset, single increments
+   test_random_events_and_clears         4,000 cycles of random increments and
+                                         clears, count compared in every cycle
+   test_carry_between_halves             every increment across the boundary of
+                                         the low half, never falling
+   test_saturation                       all ones held under further increments,
+                                         every approach to all ones, clears at
+                                         all ones with increments in the same
+                                         cycle
+   test_reset_while_counting             reset with a count, count from zero
+   ====================================  =========================================
+
 5 Cover points
 ==============
 
@@ -354,6 +421,13 @@ rules apply until the datasheet says otherwise.
    ENABLE cleared in access cycle a            the first pop after cycle a is the last
    input spy row of a discarded crossing       not written, tests avoid it
    bank tag bits 905 and 906 of an input row   not compared
+   register read in setup cycle s              shows the state at the end of one of the
+                                               cycles s − 3 to s − 1, and ``irq`` in
+                                               cycle c follows ERR and IRQ_EN of one of
+                                               the cycles c − 3 to c − 1
+   ERR and CNT_FLAG events                     the flags of each word as it leaves
+   counter written in access cycle a           events of cycles a − 1 and a may or may
+                                               not be counted
    ==========================================  ==============================================
 
 7 Running
