@@ -13,6 +13,7 @@ ALL_FLAGS = 0xFF
 LEVEL_CYCLES = 40
 LOW_LANE_ERROR = 3
 HIGH_LANE_ERROR = 45
+SPY_WINDOW = (0x8000, 0x8FFF)
 
 
 # =============================================================================
@@ -54,6 +55,10 @@ class IrqProbe:
 async def access(env, write, addr, data=0, strb=0xF):
     item = env.apb.submit(write, addr, data, check=True, strb=strb)
     await item['done'].wait()
+    if not SPY_WINDOW[0] <= addr <= SPY_WINDOW[1] and item['cycle'] != item['setup'] + 1:
+        env.error('%s 0x%04x set up in cycle %d took %d wait states'
+                  % ('write' if write else 'read', addr, item['setup'],
+                     item['cycle'] - item['setup'] - 1))
     return item
 
 
@@ -116,8 +121,10 @@ async def test_first_access_and_refused_accesses(dut):
     release = env.cycle
     for item in first:
         await item['done'].wait()
-    env.log.info('first transfer set up in cycle %d, rst_n high from %d, done in %d'
-                 % (first[0]['setup'], release, first[0]['cycle']))
+    for item in first:
+        env.log.info('%s 0x%04x set up in cycle %d, done in %d, rst_n high from %d'
+                     % ('write' if item['write'] else 'read', item['addr'], item['setup'],
+                        item['cycle'], release))
     assert first[0]['setup'] == release, 'first transfer not set up right after release'
     assert first[1]['rdata'] == 0x5A and first[2]['rdata'] == 0
     assert first[3]['rdata'] == 0xFFFFFFFF and first[4]['rdata'] == 0x00FFFFFF
@@ -213,6 +220,11 @@ async def test_refusals_under_traffic(dut):
     status = await env.read(regs.STATUS, check=False)
     assert status & regs.STATUS_COMMIT_PENDING and await env.read(regs.CAP) == 5
     await env.wait_commit_applied()
+    await env.cycles(4)
+    status = await env.read(regs.STATUS, check=False)
+    if status & regs.STATUS_COMMIT_PENDING or (bool(status & regs.STATUS_ACTIVE_BANK)
+                                               != bool(model.active)):
+        env.error('STATUS 0x%x after the commit, active bank %d' % (status, model.active))
 
     # LUT_SWAP and pT writes while a swap is pending, then while the old bank is in flight.
     # The pT RAM is not cleared by reset, so the standby bank gets the table first.
@@ -224,12 +236,21 @@ async def test_refusals_under_traffic(dut):
     assert model.lut_swap_at is not None
     await refused(env, True, regs.CTRL, env.ctrl_value(swap=True), why='LUT_SWAP while pending')
     await refused(env, True, regs.PT(17), 0x01020304, why='pT write while LUT_SWAP_PENDING')
+    status = await env.read(regs.STATUS, check=False)
+    if not status & regs.STATUS_LUT_SWAP_PENDING:
+        env.error('STATUS 0x%x without LUT_SWAP_PENDING' % status)
+    if bool(status & regs.STATUS_ACTIVE_LUT_BANK) != bool(model.lut_active):
+        env.error('STATUS 0x%x, active pT bank %d' % (status, model.lut_active))
     await env.wait_commit_applied()
     await env.cycles(10 * 3)
     assert model._standby_busy('lut_bank', 1 - model.lut_active, env.cycle)
     await refused(env, True, regs.PT(18), 0x01020304, why='pT write with the standby bank in flight')
     await env.drain_standby_lut()
     await env.cycles(4)
+    status = await env.read(regs.STATUS, check=False)
+    if status & regs.STATUS_LUT_SWAP_PENDING or (bool(status & regs.STATUS_ACTIVE_LUT_BANK)
+                                                 != bool(model.lut_active)):
+        env.error('STATUS 0x%x after the swap, active pT bank %d' % (status, model.lut_active))
     await accepted(env, True, regs.PT(18), 0x01020304, why='pT write after the old bank left')
 
     # spy command writes while the datapath records
