@@ -315,7 +315,9 @@ tests.
                                              addresses, write strobes, read-only
                                              registers, write-only tables, range
                                              checks on all 32 bits), nothing changed
-                                             afterwards, accepted edge values
+                                             afterwards, accepted edge values,
+                                             ``pprot`` ignored, no wait state
+                                             outside the spy window
    test_refusals_under_traffic               static table and HALF writes outside
                                              IDLE, shadow write and COMMIT while
                                              COMMIT_PENDING, LUT_SWAP and pT write

@@ -55,10 +55,14 @@ class IrqProbe:
 async def access(env, write, addr, data=0, strb=0xF):
     item = env.apb.submit(write, addr, data, check=True, strb=strb)
     await item['done'].wait()
-    if not SPY_WINDOW[0] <= addr <= SPY_WINDOW[1] and item['cycle'] != item['setup'] + 1:
+    # unmapped words inside the spy window may or may not wait, so they are not checked
+    waits = item['cycle'] - item['setup'] - 1
+    spy = addr == env.regs.SPY_CMD or env.regs.SPY_BUF(0) <= addr <= env.regs.SPY_BUF(28)
+    spy = spy and not addr & 3
+    in_window = SPY_WINDOW[0] <= addr <= SPY_WINDOW[1]
+    if (waits != 0 and not in_window) or (waits < 1 and spy):
         env.error('%s 0x%04x set up in cycle %d took %d wait states'
-                  % ('write' if write else 'read', addr, item['setup'],
-                     item['cycle'] - item['setup'] - 1))
+                  % ('write' if write else 'read', addr, item['setup'], waits))
     return item
 
 
@@ -183,6 +187,14 @@ async def test_first_access_and_refused_accesses(dut):
                                 (regs.HALF, 3, 1)):
         await accepted(env, True, addr, value, why='read-write register in IDLE')
         assert await env.read(addr) == stored
+    for prot in (1, 2, 4, 7):
+        item = env.apb.submit(True, regs.IRQ_EN, 0x10 + prot)
+        item['prot'] = prot
+        await item['done'].wait()
+        item = env.apb.submit(False, regs.IRQ_EN)
+        item['prot'] = prot
+        await item['done'].wait()
+        assert item['rdata'] == 0x10 + prot and not item['slverr'], 'pprot %d' % prot
     await accepted(env, True, regs.ERR, 0xFFFFFFFF, why='ERR clear')
     for name in COUNTER_NAMES:
         await accepted(env, True, counter_address(env, name), 0xFFFFFFFF, why='counter clear')

@@ -63,7 +63,7 @@ class ApbDriver:
             dut.paddr.value = item['addr']
             dut.pwdata.value = item['data'] if item['write'] else 0
             dut.pstrb.value = item.get('strb', 0xF) if item['write'] else 0
-            dut.pprot.value = 0
+            dut.pprot.value = item.get('prot', 0)
         elif self.phase == 'setup':
             self.phase = 'access'
             dut.penable.value = 1
