@@ -343,9 +343,12 @@ tests.
 
 Counter saturation cannot be reached at 32 bits in simulation, so it is
 tested in the unit bench ``dv/unit/counter`` with ``vmt_regs_counter`` at
-COUNT_W = 9, set in its file list. The bench accepts a count that follows
-either reading of section 10.7 (the increment added at the next edge, or held
-one cycle first), and the reading that held is printed in the log.
+COUNT_W = 9, set in its file list. Section 10.7 does not fix the cycle in
+which an increment is added, so the bench accepts a count that follows one of
+three readings in every cycle of a test: the increment added at the next edge,
+held one cycle first, or held one cycle first and dropped together with the
+held one by a clear. The reading that held is printed in the log. In the run
+of ``make build/unit/counter/results.xml`` every test followed the first.
 
 .. table:: Counter unit tests
 
@@ -363,6 +366,10 @@ one cycle first), and the reading that held is printed in the log.
                                          cycle
    test_reset_while_counting             reset with a count, count from zero
    ====================================  =========================================
+
+With these tests ``make coverage`` measured 96 of 96 lines and 66 of 66
+branches of ``vmt_regs.sv``. The counter bench is not part of that run, and
+``vmt_regs_counter.sv`` reached 4 of its 6 lines there.
 
 5 Cover points
 ==============
