@@ -318,6 +318,8 @@ tests.
                                              afterwards, accepted edge values,
                                              ``pprot`` ignored, no wait state
                                              outside the spy window
+   test_spy_window_wait_states               spy buffer and command accesses while
+                                             IDLE, at least two wait states each
    test_refusals_under_traffic               static table and HALF writes outside
                                              IDLE, shadow write and COMMIT while
                                              COMMIT_PENDING, LUT_SWAP and pT write

@@ -14,6 +14,7 @@ LEVEL_CYCLES = 40
 LOW_LANE_ERROR = 3
 HIGH_LANE_ERROR = 45
 SPY_WINDOW = (0x8000, 0x8FFF)
+SPY_MIN_WAITS = 2
 
 
 # =============================================================================
@@ -55,14 +56,11 @@ class IrqProbe:
 async def access(env, write, addr, data=0, strb=0xF):
     item = env.apb.submit(write, addr, data, check=True, strb=strb)
     await item['done'].wait()
-    # unmapped words inside the spy window may or may not wait, so they are not checked
     waits = item['cycle'] - item['setup'] - 1
-    spy = addr == env.regs.SPY_CMD or env.regs.SPY_BUF(0) <= addr <= env.regs.SPY_BUF(28)
-    spy = spy and not addr & 3
-    in_window = SPY_WINDOW[0] <= addr <= SPY_WINDOW[1]
-    if (waits != 0 and not in_window) or (waits < 1 and spy):
+    if waits and not SPY_WINDOW[0] <= addr <= SPY_WINDOW[1]:
         env.error('%s 0x%04x set up in cycle %d took %d wait states'
                   % ('write' if write else 'read', addr, item['setup'], waits))
+    item['waits'] = waits
     return item
 
 
@@ -201,6 +199,29 @@ async def test_first_access_and_refused_accesses(dut):
     assert await env.read(regs.ERR) == 0
     assert not value_of(dut.irq)
     assert env.irq_checks > 100
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_spy_window_wait_states(dut):
+    env = Env(dut, 705)
+    regs = env.regs
+    await env.start()
+
+    # buffer words and commands to both RAMs while IDLE, so none is refused
+    accesses = [(True, regs.SPY_BUF(k), 0x01010101 * k) for k in (0, 1, 17, 28)]
+    accesses += [(False, regs.SPY_BUF(k), 0) for k in (0, 1, 17, 28)]
+    accesses += [(True, regs.SPY_CMD, regs.SPY_CMD_WRITE | 9), (True, regs.SPY_CMD, 9),
+                 (True, regs.SPY_CMD, regs.SPY_CMD_OUTPUT | 9), (False, regs.SPY_CMD, 0)]
+    for write, addr, data in accesses:
+        item = await accepted(env, write, addr, data, why='spy window while IDLE')
+        env.log.info('%s 0x%04x: %d wait states' % ('write' if write else 'read', addr,
+                                                   item['waits']))
+        if item['waits'] < SPY_MIN_WAITS:
+            env.error('%s 0x%04x took %d wait states, expected at least %d'
+                      % ('write' if write else 'read', addr, item['waits'], SPY_MIN_WAITS))
+    read = await env.read(regs.SPY_BUF(17), check=False)
+    assert read == 0x11111111, 'spy buffer word 17 reads 0x%x' % (read or 0)
     env.assert_clean()
 
 
