@@ -33,6 +33,8 @@ module vmt_decision_formal
   logic                      dec_valid;
   dec_word_t                 dec_data;
   logic      [ NUM_RING-1:0] dec_all_open;
+  logic                      dec_disp_close_valid;
+  logic      [RING_ID_W-1:0] dec_disp_close_id;
   logic                      dec_all_abort_valid;
   logic      [RING_ID_W-1:0] dec_all_abort_id;
   logic      [          1:0] dec_regs_bank_busy;
@@ -64,6 +66,8 @@ module vmt_decision_formal
       .dec_valid           (dec_valid),
       .dec_data            (dec_data),
       .dec_all_open        (dec_all_open),
+      .dec_disp_close_valid(dec_disp_close_valid),
+      .dec_disp_close_id   (dec_disp_close_id),
       .dec_all_abort_valid (dec_all_abort_valid),
       .dec_all_abort_id    (dec_all_abort_id),
       .dec_regs_bank_busy  (dec_regs_bank_busy),
@@ -92,6 +96,8 @@ module vmt_decision_formal
       .dec_valid           (dec_valid),
       .dec_data            (dec_data),
       .dec_all_open        (dec_all_open),
+      .dec_disp_close_valid(dec_disp_close_valid),
+      .dec_disp_close_id   (dec_disp_close_id),
       .dec_all_abort_valid (dec_all_abort_valid),
       .dec_all_abort_id    (dec_all_abort_id),
       .dec_regs_bank_busy  (dec_regs_bank_busy),
@@ -107,6 +113,7 @@ module vmt_decision_formal
       .queue_level         (u_decision.u_queue.level),
       .queue_head_valid    (u_decision.queue_head_valid),
       .queue_head_time     (u_decision.queue_head_time),
+      .queue_head_due      (u_decision.queue_head_due),
       .due_valid_s1        (u_decision.due_valid_s1),
       .due_slot_s1         (u_decision.due_slot_s1),
       .due_valid_s2        (u_decision.due_valid_s2),

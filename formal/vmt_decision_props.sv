@@ -37,6 +37,8 @@ module vmt_decision_props
     input logic                      dec_valid,
     input dec_word_t                 dec_data,
     input logic      [ NUM_RING-1:0] dec_all_open,
+    input logic                      dec_disp_close_valid,
+    input logic      [RING_ID_W-1:0] dec_disp_close_id,
     input logic                      dec_all_abort_valid,
     input logic      [RING_ID_W-1:0] dec_all_abort_id,
     input logic      [          1:0] dec_regs_bank_busy,
@@ -57,6 +59,7 @@ module vmt_decision_props
     input logic [    LEVEL_W-1:0]              queue_level,
     input logic                                queue_head_valid,
     input logic [       TS_W-1:0]              queue_head_time,
+    input logic                                queue_head_due,
 
     // deadline stages
     input logic                 due_valid_s1,
@@ -318,13 +321,16 @@ module vmt_decision_props
   // ==========================================================================
   // Open history
   // ==========================================================================
-  logic [     3:0] since_open;
-  logic            last_pending;
-  logic [TS_W-1:0] last_release;
+  localparam int unsigned SINCE_W = $clog2(CYCLES_PER_XING);
+  localparam logic [SINCE_W-1:0] SINCE_FULL = SINCE_W'(CYCLES_PER_XING - 1);
+
+  logic [SINCE_W-1:0] since_open;
+  logic               last_pending;
+  logic [   TS_W-1:0] last_release;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      since_open   <= 4'd9;
+      since_open   <= SINCE_FULL;
       last_pending <= 1'b0;
       last_release <= '0;
     end else if (align_dec_valid) begin
@@ -332,8 +338,8 @@ module vmt_decision_props
       last_pending <= 1'b1;
       last_release <= open_release;
     end else begin
-      if (since_open != 4'd9) begin
-        since_open <= since_open + 4'd1;
+      if (since_open != SINCE_FULL) begin
+        since_open <= since_open + SINCE_W'(1);
       end
       if (last_release == now) begin
         last_pending <= 1'b0;
@@ -425,7 +431,7 @@ module vmt_decision_props
 
     assume (rst_n || !(align_dec_valid || disp_dec_count_valid || pool_dec_valid));
 
-    assume (!align_dec_valid || since_open == 4'd9);
+    assume (!align_dec_valid || since_open == SINCE_FULL);
     assume (!align_dec_valid || align_dec_xing.ts == now - TS_W'(1));
     assume (!align_dec_valid || align_dec_xing.id[ID_W-1:RING_ID_W] == '0);
     assume (!align_dec_valid || !live[open_slot]);
@@ -485,12 +491,22 @@ module vmt_decision_props
   ast_abort_id :
   assert property (@(posedge clk) !rst_n || !dec_all_abort_valid || dec_all_abort_id == due_slot);
 
+  ast_close_exact :
+  assert property (@(posedge clk) !rst_n || dec_disp_close_valid == near_valid);
+
+  ast_close_id :
+  assert property (@(posedge clk) !rst_n || !dec_disp_close_valid || dec_disp_close_id == near_slot);
+
   // ==========================================================================
   // Progress
   // ==========================================================================
   ast_queue_head_ahead :
   assert property (@(posedge clk) !rst_n || !queue_head_valid ||
       (queue_head_time - now) <= LATENCY_MAX);
+
+  ast_queue_head_due :
+  assert property (@(posedge clk) !rst_n ||
+      queue_head_due == (queue_head_valid && queue_head_time == now));
 
   // ==========================================================================
   // In-flight counters

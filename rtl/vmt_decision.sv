@@ -6,8 +6,9 @@
 module vmt_decision
   import vmt_pkg::*;
 #(
-    parameter int unsigned NUM_RING  = NUM_IDS,
-    parameter int unsigned RING_ID_W = ID_W
+    parameter  int unsigned NUM_RING  = NUM_IDS,
+    parameter  int unsigned RING_ID_W = ID_W,
+    localparam int unsigned NUM_BANKS = 2
 ) (
     input logic            clk,
     input logic            rst_n,
@@ -15,7 +16,7 @@ module vmt_decision
 
     // Only the latency, threshold and mode of each bank are used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_bank_t [1:0] regs_dec_cfg_bank,
+    input cfg_bank_t [NUM_BANKS-1:0] regs_dec_cfg_bank,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // crossing opens
@@ -40,14 +41,16 @@ module vmt_decision
     output logic      dec_valid,
     output dec_word_t dec_data,
 
-    // open vector and abort
+    // open vector, close and abort
     output logic [ NUM_RING-1:0] dec_all_open,
+    output logic                 dec_disp_close_valid,
+    output logic [RING_ID_W-1:0] dec_disp_close_id,
     output logic                 dec_all_abort_valid,
     output logic [RING_ID_W-1:0] dec_all_abort_id,
 
     // in-flight status
-    output logic [1:0] dec_regs_bank_busy,
-    output logic [1:0] dec_regs_lut_busy,
+    output logic [NUM_BANKS-1:0] dec_regs_bank_busy,
+    output logic [NUM_BANKS-1:0] dec_regs_lut_busy,
 
     // output spy row
     output logic     dec_spy_row_valid,
@@ -147,13 +150,14 @@ module vmt_decision
   // ==========================================================================
   // Release queue
   // ==========================================================================
-  logic                 queue_head_valid;
   logic [RING_ID_W-1:0] queue_head_slot;
-  logic [     TS_W-1:0] queue_head_time;
+  logic                 queue_head_due;
   logic                 queue_pop;
 
-  // Fill state is watched by the bound checker only.
+  // Fill state and head time are watched by the bound checkers only.
   /* verilator lint_off UNUSEDSIGNAL */
+  logic                 queue_head_valid;
+  logic [     TS_W-1:0] queue_head_time;
   logic                 queue_full;
   logic [  LEVEL_W-1:0] queue_level;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -169,14 +173,16 @@ module vmt_decision
       .push_slot (open_slot),
       .push_time (open_due_time),
       .pop       (queue_pop),
+      .now       (now),
       .head_valid(queue_head_valid),
       .head_slot (queue_head_slot),
       .head_time (queue_head_time),
+      .head_due  (queue_head_due),
       .full      (queue_full),
       .level     (queue_level)
   );
 
-  assign queue_pop = queue_head_valid && (queue_head_time == now);
+  assign queue_pop = queue_head_due;
 
   // ==========================================================================
   // Deadline stages d - 1 and d
@@ -249,29 +255,37 @@ module vmt_decision
   end
 
   // ==========================================================================
-  // Result merge stage
+  // Result merge stages
   // ==========================================================================
-  // pT values are merged one cycle after the result is taken. The count of
-  // results is not, because the abort in cycle d needs results of d - 1.
+  // A result taken in cycle c reads its slot in c + 1 and is merged and
+  // written in c + 2. The count of results is not delayed, because the abort
+  // in cycle d needs results of d - 1. A result behind one for the same slot
+  // takes the merged value from the write stage instead of the stale slot.
   logic     [NUM_RING-1:0] result_hit;
+  logic                    result_valid_q;
+  merge_t                  result_q;
+  slot_pt_t                result_current;
   logic                    merge_valid_s1;
   merge_t                  merge_s1;
   slot_pt_t                merge_current;
   slot_pt_t                merge_next;
+  slot_pt_t [NUM_RING-1:0] ring_pt;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      result_valid_q <= 1'b0;
       merge_valid_s1 <= 1'b0;
     end else begin
-      merge_valid_s1 <= |result_hit;
+      result_valid_q <= |result_hit;
+      merge_valid_s1 <= result_valid_q;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      merge_s1 <= '0;
+      result_q <= '0;
     end else if (pool_dec_valid) begin
-      merge_s1 <= '{
+      result_q <= '{
           slot: result_slot,
           pt1: pool_dec_result.pt1,
           pt2: pool_dec_result.pt2,
@@ -280,11 +294,20 @@ module vmt_decision
     end
   end
 
+  assign result_current = (merge_valid_s1 && (merge_s1.slot == result_q.slot)) ? merge_next :
+                                                                                 ring_pt[result_q.slot];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_s1      <= '0;
+      merge_current <= '0;
+    end else if (result_valid_q) begin
+      merge_s1      <= result_q;
+      merge_current <= result_current;
+    end
+  end
+
   // top two of the slot pair and the result pair, each pair ordered
-  slot_pt_t [NUM_RING-1:0] ring_pt;
-
-  assign merge_current = ring_pt[merge_s1.slot];
-
   always_comb begin
     merge_next.track = merge_current.track || merge_s1.track;
     if (merge_current.pt1 >= merge_s1.pt1) begin
@@ -405,6 +428,10 @@ module vmt_decision
 
   assign dec_all_open = ring_open;
 
+  // The open bit of this slot drops at the end of the cycle.
+  assign dec_disp_close_valid = due_valid_s1;
+  assign dec_disp_close_id    = due_slot_s1;
+
   // Completion is taken from the next state of the due slot, so count words
   // and results of cycle d - 1 are seen by the abort flop of cycle d.
   logic                due_seen_next;
@@ -436,16 +463,20 @@ module vmt_decision
   // ==========================================================================
   // Gather stage, d + 1
   // ==========================================================================
-  // The slot is read at d + 1, once the merge of a result taken at d - 1 has
-  // landed. A reopen of the slot can write it at the end of d + 1 at the
-  // earliest, so the read still sees the closing crossing.
-  logic    valid_s4;
-  gather_t gather_s4;
-  logic    due_mismatch;
-  logic    due_waiting;
+  // The slot is read at d + 1. A result taken at d - 1 is still in the merge
+  // write stage then, so its merged value is taken from there. A reopen of
+  // the slot can write it at the end of d + 1 at the earliest, so the read
+  // still sees the closing crossing.
+  logic     valid_s4;
+  gather_t  gather_s4;
+  logic     due_mismatch;
+  logic     due_waiting;
+  slot_pt_t due_pt;
 
   assign due_mismatch = ring_mismatch[due_slot_s3] || gath_dec_mismatch[due_slot_s3];
-  assign due_waiting  = gath_dec_waiting[due_slot_s3];
+  assign due_waiting = gath_dec_waiting[due_slot_s3];
+  assign due_pt       = (merge_valid_s1 && (merge_s1.slot == due_slot_s3)) ? merge_next :
+                                                                             ring_pt[due_slot_s3];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -464,7 +495,7 @@ module vmt_decision
           tags: ring_tags[due_slot_s3],
           count: ring_count[due_slot_s3],
           results: ring_results[due_slot_s3],
-          pt: ring_pt[due_slot_s3],
+          pt: due_pt,
           timeout: due_timeout_s3,
           missing: due_timeout_s3 && due_waiting,
           mismatch: due_mismatch,
@@ -593,14 +624,14 @@ module vmt_decision
   // ==========================================================================
   // Busy bits are decoded from the counters, so a bank is busy from t + 2 and
   // idle again in the cycle after its last word leaves.
-  logic [1:0][INFLIGHT_W-1:0] bank_inflight;
-  logic [1:0][INFLIGHT_W-1:0] lut_inflight;
-  logic [1:0]                 bank_inc;
-  logic [1:0]                 bank_dec;
-  logic [1:0]                 lut_inc;
-  logic [1:0]                 lut_dec;
+  logic [NUM_BANKS-1:0][INFLIGHT_W-1:0] bank_inflight;
+  logic [NUM_BANKS-1:0][INFLIGHT_W-1:0] lut_inflight;
+  logic [NUM_BANKS-1:0]                 bank_inc;
+  logic [NUM_BANKS-1:0]                 bank_dec;
+  logic [NUM_BANKS-1:0]                 lut_inc;
+  logic [NUM_BANKS-1:0]                 lut_dec;
 
-  for (genvar b = 0; b < 2; b++) begin : g_bank
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
 
     assign bank_inc[b] = align_dec_valid && (align_dec_xing.bank == 1'(b));
     assign bank_dec[b] = dec_valid && (out_bank == 1'(b));
@@ -627,7 +658,7 @@ module vmt_decision
 
   end
 
-  for (genvar b = 0; b < 2; b++) begin : g_busy
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_busy
     assign dec_regs_bank_busy[b] = (bank_inflight[b] != '0);
     assign dec_regs_lut_busy[b]  = (lut_inflight[b] != '0);
   end

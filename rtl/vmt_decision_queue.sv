@@ -20,9 +20,11 @@ module vmt_decision_queue #(
 
     // head and pop
     input  logic              pop,
+    input  logic [TIME_W-1:0] now,
     output logic              head_valid,
     output logic [SLOT_W-1:0] head_slot,
     output logic [TIME_W-1:0] head_time,
+    output logic              head_due,
 
     output logic               full,
     output logic [LEVEL_W-1:0] level
@@ -78,6 +80,44 @@ module vmt_decision_queue #(
     end
   end
 
+  // ==========================================================================
+  // Head due
+  // ==========================================================================
+  // head_due is set in every cycle in which the head time equals now. It is
+  // worked out a cycle ahead for the head that follows this cycle's pop and
+  // push, so the pop does not wait for the head read and the compare.
+  logic [TIME_W-1:0] now_next;
+  logic [ PTR_W-1:0] read_ptr_after;
+  logic              due_same;
+  logic              due_after;
+  logic              due_push;
+  logic              due_next;
+
+  assign now_next       = now + TIME_W'(1);
+  assign read_ptr_after = read_ptr + PTR_W'(1);
+  assign due_same       = (level != '0) && (entries[read_ptr].time_key == now_next);
+  assign due_after      = (level > LEVEL_W'(1)) && (entries[read_ptr_after].time_key == now_next);
+  assign due_push       = push_take && (push_time == now_next);
+
+  always_comb begin
+    if (pop_take) begin
+      due_next = (level > LEVEL_W'(1)) ? due_after : due_push;
+    end else begin
+      due_next = (level != '0) ? due_same : due_push;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_due <= 1'b0;
+    end else begin
+      head_due <= due_next;
+    end
+  end
+
+  // ==========================================================================
+  // Level
+  // ==========================================================================
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       level <= '0;

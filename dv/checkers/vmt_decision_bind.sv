@@ -21,6 +21,8 @@ bind vmt_decision vmt_decision_chk #(
     .dec_valid           (dec_valid),
     .dec_data            (dec_data),
     .dec_all_open        (dec_all_open),
+    .dec_disp_close_valid(dec_disp_close_valid),
+    .dec_disp_close_id   (dec_disp_close_id),
     .dec_all_abort_valid (dec_all_abort_valid),
     .dec_all_abort_id    (dec_all_abort_id),
     .dec_spy_row_valid   (dec_spy_row_valid),

@@ -31,6 +31,8 @@ module vmt_decision_chk
     input logic                      dec_valid,
     input dec_word_t                 dec_data,
     input logic      [ NUM_RING-1:0] dec_all_open,
+    input logic                      dec_disp_close_valid,
+    input logic      [RING_ID_W-1:0] dec_disp_close_id,
     input logic                      dec_all_abort_valid,
     input logic      [RING_ID_W-1:0] dec_all_abort_id,
     input logic                      dec_spy_row_valid,
@@ -180,6 +182,21 @@ module vmt_decision_chk
   ast_open_vector :
   assert property (@(posedge clk) disable iff (!rst_n) dec_all_open == model_open)
   else $error("open vector differs from the reference ring");
+
+  // The close announced in a cycle is the only open bit that drops after it.
+  ast_close_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_disp_close_valid |=> !dec_all_open[$past(
+      dec_disp_close_id
+  )])
+  else $error("slot %0d still open after its close", $past(dec_disp_close_id));
+
+  for (genvar s = 0; s < NUM_RING; s++) begin : g_close
+    ast_close_announced :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dec_all_open[s] && !(dec_disp_close_valid && dec_disp_close_id == RING_ID_W'(s)) |=>
+            dec_all_open[s])
+    else $error("slot %0d closed without its close", s);
+  end
 
   ast_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) align_dec_valid |-> !queue_full)

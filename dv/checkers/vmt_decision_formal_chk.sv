@@ -39,6 +39,8 @@ module vmt_decision_formal_chk
     input logic                      dec_valid,
     input dec_word_t                 dec_data,
     input logic      [ NUM_RING-1:0] dec_all_open,
+    input logic                      dec_disp_close_valid,
+    input logic      [RING_ID_W-1:0] dec_disp_close_id,
     input logic                      dec_all_abort_valid,
     input logic      [RING_ID_W-1:0] dec_all_abort_id,
     input logic      [          1:0] dec_regs_bank_busy,
@@ -59,6 +61,7 @@ module vmt_decision_formal_chk
     input logic [    LEVEL_W-1:0]              queue_level,
     input logic                                queue_head_valid,
     input logic [       TS_W-1:0]              queue_head_time,
+    input logic                                queue_head_due,
 
     // deadline stages
     input logic                 due_valid_s1,
@@ -310,13 +313,16 @@ module vmt_decision_formal_chk
   // ==========================================================================
   // Open history
   // ==========================================================================
-  logic [     3:0] since_open;
-  logic            last_pending;
-  logic [TS_W-1:0] last_release;
+  localparam int unsigned SINCE_W = $clog2(CYCLES_PER_XING);
+  localparam logic [SINCE_W-1:0] SINCE_FULL = SINCE_W'(CYCLES_PER_XING - 1);
+
+  logic [SINCE_W-1:0] since_open;
+  logic               last_pending;
+  logic [   TS_W-1:0] last_release;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      since_open   <= 4'd9;
+      since_open   <= SINCE_FULL;
       last_pending <= 1'b0;
       last_release <= '0;
     end else if (align_dec_valid) begin
@@ -324,8 +330,8 @@ module vmt_decision_formal_chk
       last_pending <= 1'b1;
       last_release <= open_release;
     end else begin
-      if (since_open != 4'd9) begin
-        since_open <= since_open + 4'd1;
+      if (since_open != SINCE_FULL) begin
+        since_open <= since_open + SINCE_W'(1);
       end
       if (last_release == now) begin
         last_pending <= 1'b0;
@@ -371,7 +377,7 @@ module vmt_decision_formal_chk
   else $error("cycle stamp did not advance by one");
 
   asm_open_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) align_dec_valid |-> since_open == 4'd9)
+  assert property (@(posedge clk) disable iff (!rst_n) align_dec_valid |-> since_open == SINCE_FULL)
   else $error("crossing %0d opened within ten cycles of the last", open_slot);
 
   asm_open_stamp :
@@ -451,6 +457,15 @@ module vmt_decision_formal_chk
       dec_all_abort_valid |-> dec_all_abort_id == due_slot)
   else $error("abort of slot %0d outside its deadline", dec_all_abort_id);
 
+  ast_close_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_disp_close_valid == near_valid)
+  else $error("close announced out of step with the deadlines");
+
+  ast_close_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_disp_close_valid |-> dec_disp_close_id == near_slot)
+  else $error("close of slot %0d announced for another slot", dec_disp_close_id);
+
   // ==========================================================================
   // Progress
   // ==========================================================================
@@ -458,6 +473,11 @@ module vmt_decision_formal_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       queue_head_valid |-> (queue_head_time - now) <= LATENCY_MAX)
   else $error("release queue head passed its deadline");
+
+  ast_queue_head_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_head_due == (queue_head_valid && queue_head_time == now))
+  else $error("release queue due flag disagrees with the head time");
 
   // ==========================================================================
   // In-flight counters
