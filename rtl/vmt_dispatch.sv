@@ -19,6 +19,8 @@ module vmt_dispatch
     input logic regs_disp_half,
 
     input logic [NUM_IDS-1:0] dec_disp_open,
+    input logic               dec_disp_close_valid,
+    input logic [   ID_W-1:0] dec_disp_close_id,
     input logic               dec_disp_abort_valid,
     input logic [   ID_W-1:0] dec_disp_abort_id,
 
@@ -47,6 +49,7 @@ module vmt_dispatch
   localparam int unsigned ROW_W = $bits(cand_t) * MAX_CAND;
   localparam int unsigned MAP_DEPTH = 1 << SECTOR_W;
   localparam int unsigned LANE_SEL_W = $clog2(NUM_M1_WIN);
+  localparam int unsigned TBL_INDEX_W = $bits(regs_disp_tbl_wr.index);
 
   typedef struct packed {
     logic [ID_W-1:0]     id;
@@ -211,6 +214,7 @@ module vmt_dispatch
   logic [ FREE_COUNT_W-1:0] free_count;
   logic [NUM_REQ_LANES-1:0] lane_room;
   logic [ FIFO_COUNT_W-1:0] fifo_count [NUM_REQ_LANES];
+  logic [NUM_REQ_LANES-1:0] lane_empty;
 
   always_comb begin
     free_count = '0;
@@ -291,7 +295,7 @@ module vmt_dispatch
   // The RAM spans the whole 10-bit index so that no read passes its end. Side 3
   // is never written or read.
   assign m1_tbl_write = regs_disp_tbl_wr.valid && (regs_disp_tbl_wr.table_sel == TBL_M1WIN) &&
-                        (regs_disp_tbl_wr.index < 10'(M1_WIN_ENTRIES));
+                        (regs_disp_tbl_wr.index < TBL_INDEX_W'(M1_WIN_ENTRIES));
   assign m1_addr = m1_tbl_write ? regs_disp_tbl_wr.index : {issue_cand.side, issue_cand.seed};
 
   vmt_ram_sp #(
@@ -495,10 +499,13 @@ module vmt_dispatch
         .disp_fifo_kill_valid(abort_valid_s1),
         .disp_fifo_kill_id   (abort_id_s1),
         .dec_fifo_open       (dec_disp_open),
+        .dec_fifo_close_valid(dec_disp_close_valid),
+        .dec_fifo_close_id   (dec_disp_close_id),
         .req_valid           (req_valid[lane]),
         .req_ready           (req_ready[lane]),
         .req_data            (req_data[lane]),
-        .fifo_disp_count     (fifo_count[lane])
+        .fifo_disp_count     (fifo_count[lane]),
+        .fifo_disp_empty     (lane_empty[lane])
     );
   end
 
@@ -541,7 +548,7 @@ module vmt_dispatch
   logic geo_tbl_write;
 
   assign geo_tbl_write = regs_disp_tbl_wr.valid && (regs_disp_tbl_wr.table_sel == TBL_GEO) &&
-                         (regs_disp_tbl_wr.index < 10'(NUM_SECTORS));
+                         (regs_disp_tbl_wr.index < TBL_INDEX_W'(NUM_SECTORS));
 
   // The table is not reset, like every static table.
   always_ff @(posedge clk) begin
@@ -649,12 +656,6 @@ module vmt_dispatch
   // ==========================================================================
   // Idle
   // ==========================================================================
-  logic [NUM_REQ_LANES-1:0] lane_empty;
-
-  for (genvar lane = 0; lane < NUM_REQ_LANES; lane++) begin : g_empty
-    assign lane_empty[lane] = (fifo_count[lane] == '0);
-  end
-
   assign disp_regs_idle = (disp_state_q == DISP_IDLE) && !head_valid &&
                           !valid_s1 && !valid_s2 && !valid_s3 && (lane_push_s3 == '0) &&
                           !disp_gath_wr_valid && !disp_dec_count_valid && !direct_valid_q &&

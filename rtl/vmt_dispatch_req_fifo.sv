@@ -1,6 +1,6 @@
 // ============================================================================
 // vmt_dispatch_req_fifo.sv
-// Request lane FIFO with crossing release and discard
+// Request lane FIFO with crossing release and registered output
 // ============================================================================
 
 module vmt_dispatch_req_fifo
@@ -21,65 +21,85 @@ module vmt_dispatch_req_fifo
     input logic            disp_fifo_kill_valid,
     input logic [ID_W-1:0] disp_fifo_kill_id,
 
+    // open vector and the crossing that closes at the end of this cycle
     input logic [NUM_IDS-1:0] dec_fifo_open,
+    input logic               dec_fifo_close_valid,
+    input logic [   ID_W-1:0] dec_fifo_close_id,
 
     // request lane
     output logic      req_valid,
     input  logic      req_ready,
     output req_word_t req_data,
 
-    output logic [COUNT_W-1:0] fifo_disp_count
+    output logic [COUNT_W-1:0] fifo_disp_count,
+    output logic               fifo_disp_empty
 );
 
   // ==========================================================================
   // Storage
   // ==========================================================================
-  req_word_t                      fifo_word_q      [REQ_FIFO_DEPTH];
+  req_word_t                      fifo_word_q   [REQ_FIFO_DEPTH];
   logic      [REQ_FIFO_DEPTH-1:0] fifo_dead_q;
   logic      [         PTR_W-1:0] fifo_rd_ptr_q;
   logic      [         PTR_W-1:0] fifo_wr_ptr_q;
   logic      [       COUNT_W-1:0] fifo_count_q;
   logic      [       COUNT_W-1:0] fifo_held_q;
-  logic                           fifo_presented_q;
 
   // ==========================================================================
-  // Head
+  // Read side
   // ==========================================================================
-  req_word_t                      head_word;
-  logic                           head_valid;
-  logic                           head_released;
-  logic                           head_dead;
-  logic                           head_open;
-  logic                           head_discard;
+  // The FIFO head is popped into a head register without looking at its
+  // crossing, so the open lookup stays off the pointer and count flops. The
+  // head register, or the FIFO head when the head register is empty, loads
+  // the output register if its crossing is still open in the next cycle.
+  req_word_t                      fifo_word;
+  logic                           fifo_ready;
+  logic                           fifo_dead;
+  logic                           fifo_live;
   logic                           fifo_pop;
 
-  assign head_valid = (fifo_count_q != '0);
-  assign head_released = (fifo_count_q > fifo_held_q);
-  assign head_word = fifo_word_q[fifo_rd_ptr_q];
-  assign head_dead = fifo_dead_q[fifo_rd_ptr_q];
-  assign head_open = dec_fifo_open[head_word.id];
+  logic                           head_valid_q;
+  req_word_t                      head_word_q;
+  logic                           head_dead_q;
+  logic                           head_live;
+  logic                           head_move;
+  logic                           head_free;
+  logic                           head_kill;
+
+  logic                           out_free;
+  logic                           out_bypass;
+
+  assign fifo_word = fifo_word_q[fifo_rd_ptr_q];
+  assign fifo_ready = (fifo_count_q > fifo_held_q);
+  assign fifo_dead = fifo_dead_q[fifo_rd_ptr_q] ||
+                     (disp_fifo_kill_valid && (fifo_word.id == disp_fifo_kill_id));
+  assign fifo_live = !fifo_dead && dec_fifo_open[fifo_word.id] &&
+                     !(dec_fifo_close_valid && (fifo_word.id == dec_fifo_close_id));
+
+  assign head_kill = disp_fifo_kill_valid && (head_word_q.id == disp_fifo_kill_id);
+  assign head_live = head_valid_q && !head_dead_q && dec_fifo_open[head_word_q.id] &&
+                     !(dec_fifo_close_valid && (head_word_q.id == dec_fifo_close_id));
 
   // A presented word stays on the lane until taken, even when its crossing
   // closes or is aborted meanwhile.
-  assign req_valid = fifo_presented_q || (head_valid && head_released && !head_dead && head_open);
-  assign req_data = head_valid ? head_word : '0;
-
-  assign head_discard = head_valid && head_released && !fifo_presented_q &&
-                        (head_dead || !head_open);
-  assign fifo_pop = (req_valid && req_ready) || head_discard;
+  assign out_free = !req_valid || req_ready;
+  assign head_move = head_live && out_free;
+  assign head_free = !head_live || out_free;
+  assign fifo_pop = fifo_ready && head_free;
+  assign out_bypass = fifo_pop && out_free && !head_live && fifo_live;
 
   assign fifo_disp_count = fifo_count_q;
+  assign fifo_disp_empty = (fifo_count_q == '0) && !head_valid_q && !req_valid;
 
   // ==========================================================================
   // Pointers and counts
   // ==========================================================================
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fifo_rd_ptr_q    <= '0;
-      fifo_wr_ptr_q    <= '0;
-      fifo_count_q     <= '0;
-      fifo_held_q      <= '0;
-      fifo_presented_q <= 1'b0;
+      fifo_rd_ptr_q <= '0;
+      fifo_wr_ptr_q <= '0;
+      fifo_count_q  <= '0;
+      fifo_held_q   <= '0;
     end else begin
       if (fifo_pop) begin
         fifo_rd_ptr_q <= fifo_rd_ptr_q + PTR_W'(1);
@@ -95,7 +115,6 @@ module vmt_dispatch_req_fifo
       end else if (disp_fifo_push) begin
         fifo_held_q <= fifo_held_q + COUNT_W'(1);
       end
-      fifo_presented_q <= req_valid && !req_ready;
     end
   end
 
@@ -120,6 +139,38 @@ module vmt_dispatch_req_fifo
           fifo_dead_q[entry] <= 1'b1;
         end
       end
+    end
+  end
+
+  // ==========================================================================
+  // Head register
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+      head_word_q  <= '0;
+      head_dead_q  <= 1'b0;
+    end else if (head_free) begin
+      head_valid_q <= fifo_pop && !out_bypass;
+      if (fifo_pop) begin
+        head_word_q <= fifo_word;
+        head_dead_q <= fifo_dead;
+      end
+    end else if (head_kill) begin
+      head_dead_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Output register
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid <= 1'b0;
+      req_data  <= '0;
+    end else if (out_free) begin
+      req_valid <= head_move || out_bypass;
+      req_data  <= head_live ? head_word_q : fifo_word;
     end
   end
 
