@@ -57,6 +57,8 @@ module vmt_gather
   // the first was dispatched earlier.
   logic       [NUM_SLOTS-1:0][    NUM_SLOTS-1:0] slot_before_q;
 
+  logic                                          slot_write;
+  logic       [NUM_SLOTS-1:0]                    slot_write_sel;
   logic       [NUM_SLOTS-1:0][NUM_SECT_CAND-1:0] slot_wait;
   logic       [NUM_SLOTS-1:0]                    slot_complete;
 
@@ -108,10 +110,23 @@ module vmt_gather
     end
   end
 
+  // The abort compares read a copy of each slot identifier, because the
+  // slot file copy drives every reply compare and is too slow to reach the
+  // oldest-slot pick in the same cycle.
+  logic [NUM_SLOTS-1:0][ID_W-1:0] slot_abort_id_q;
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (slot_write_sel[slot]) begin
+        slot_abort_id_q[slot] <= disp_gath_wr_cand.id;
+      end
+    end
+  end
+
   always_comb begin
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      slot_abort_now[slot] = dec_gath_abort_valid && (slot_cand_q[slot].id == dec_gath_abort_id);
-      slot_abort_s1[slot]  = abort_valid_s1 && (slot_cand_q[slot].id == abort_id_s1);
+      slot_abort_now[slot] = dec_gath_abort_valid && (slot_abort_id_q[slot] == dec_gath_abort_id);
+      slot_abort_s1[slot]  = abort_valid_s1 && (slot_abort_id_q[slot] == abort_id_s1);
     end
   end
 
@@ -275,9 +290,6 @@ module vmt_gather
   // ==========================================================================
   // Slot state
   // ==========================================================================
-  logic                 slot_write;
-  logic [NUM_SLOTS-1:0] slot_write_sel;
-
   assign slot_write = disp_gath_wr_valid && !wr_abort_s1;
 
   always_comb begin
