@@ -77,6 +77,7 @@ module vmt_top
   spy_resp_t                             spy_regs_resp;
   logic                                  spy_regs_frozen;
   logic                                  spy_regs_busy;
+  logic                                  regs_irq;
 
   logic                                  align_all_xing_valid;
   xing_t                                 align_all_xing;
@@ -111,6 +112,8 @@ module vmt_top
   result_t                               pool_dec_result;
 
   logic          [          NUM_IDS-1:0] dec_all_open;
+  logic                                  dec_disp_close_valid;
+  logic          [             ID_W-1:0] dec_disp_close_id;
   logic                                  dec_all_abort_valid;
   logic          [             ID_W-1:0] dec_all_abort_id;
   logic          [                  1:0] dec_regs_bank_busy;
@@ -171,6 +174,8 @@ module vmt_top
       .regs_disp_tbl_wr    (regs_all_tbl_wr),
       .regs_disp_half      (regs_all_half),
       .dec_disp_open       (dec_all_open),
+      .dec_disp_close_valid(dec_disp_close_valid),
+      .dec_disp_close_id   (dec_disp_close_id),
       .dec_disp_abort_valid(dec_all_abort_valid),
       .dec_disp_abort_id   (dec_all_abort_id),
       .gath_disp_free      (gath_disp_free),
@@ -246,6 +251,8 @@ module vmt_top
       .dec_valid           (dec_valid),
       .dec_data            (dec_data),
       .dec_all_open        (dec_all_open),
+      .dec_disp_close_valid(dec_disp_close_valid),
+      .dec_disp_close_id   (dec_disp_close_id),
       .dec_all_abort_valid (dec_all_abort_valid),
       .dec_all_abort_id    (dec_all_abort_id),
       .dec_regs_bank_busy  (dec_regs_bank_busy),
@@ -294,8 +301,17 @@ module vmt_top
       .dec_regs_lut_busy       (dec_regs_lut_busy),
       .dec_regs_valid          (dec_valid),
       .dec_regs_word           (dec_data),
-      .irq                     (irq)
+      .irq                     (regs_irq)
   );
+
+  // interrupt output register
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      irq <= 1'b0;
+    end else begin
+      irq <= regs_irq;
+    end
+  end
 
   // ==========================================================================
   // Spy and pattern injection
