@@ -12,8 +12,8 @@ Vagos-MTP microarchitecture
 =======
 
 The block is split into seven units around shared types in ``vmt_pkg``. The
-top level ``vmt_top`` only connects them and holds the reset synchronizer and
-the free-running cycle stamp ``now``.
+top level ``vmt_top`` only connects them and holds the reset synchronizer, the
+free-running cycle stamp ``now`` and the flop that drives ``irq``.
 
 .. table:: Units
 
@@ -76,6 +76,9 @@ follow the convention of the interface datasheet (section 1.1).
                               still waits for a reply, counting every reply
                               with e ≤ d − 1
    dec_all_open               bit X high from cycle t + 2 to cycle d − 1
+   dec_disp_close_valid       high in cycle d − 1 with dec_disp_close_id = X,
+                              the crossing whose open bit drops at the end
+                              of that cycle
    dec_all_abort_valid        pulse in cycle d of a timed-out crossing; its
                               slots, engines, lookups and unpresented
                               requests are gone by cycle d + 2
@@ -101,7 +104,8 @@ the budgets.
    pop t to identification list            t + 17
    list to crossing start                  2
    list to candidate k in its slot         7 + k
-   list to first request and count word    7 + n
+   list to count word                      7 + n
+   list to first request, lane empty       8 + n
    dispatcher busy per crossing            n + 6
    last reply beat e to engine load        e + 3, with a free engine
    engine load to result, 16 seeds         38 or 39
@@ -117,3 +121,21 @@ whatever is presented in the cycle it is ready. Results leave the pool oldest
 load first, so no result waits longer than the slowest engine. The pool and
 the gatherer refuse loads and writes while they are in reset and in the cycle
 after it.
+
+Every request lane has a FIFO of 16 words, a head register and the output
+register that drives ``req_valid`` and ``req_data``. The FIFO head is moved
+into the head register without looking at its crossing, which keeps the open
+lookup off the pointers and the count. The output register is loaded from the
+head register, or straight from the FIFO while the head register is empty,
+only when the crossing is open and does not close at the end of that cycle.
+A newly presented request therefore always belongs to an open crossing. A
+word of a closed or aborted crossing is dropped from the head register, one
+per cycle. With ``req_ready`` held high a lane transfers one request per
+cycle. The start check of a crossing counts the FIFO words only, because the
+two registers behind it add room.
+
+The decision builder merges a result into the pT fields of its slot in two
+cycles. The slot is read in the cycle after the result is taken and written
+in the cycle after that. A result that follows another one for the same slot
+takes the merged value from the write stage, and the read at d + 1 for the
+word does the same for a result taken at d − 1.
