@@ -48,10 +48,12 @@ module vmt_dispatch_req_fifo
   // ==========================================================================
   // Read side
   // ==========================================================================
-  // The FIFO head is popped into a head register without looking at its
-  // crossing, so the open lookup stays off the pointer and count flops. The
-  // head register, or the FIFO head when the head register is empty, loads
-  // the output register if its crossing is still open in the next cycle.
+  // The FIFO is popped only while the head register is empty, and the popped
+  // word goes straight to the output register when that is free and its
+  // crossing stays open. The pop thus depends on flops alone, and neither
+  // the open lookup nor req_ready reaches the pointers and the count. The
+  // head register holds the word that finds the output register busy, so a
+  // lane still moves one request per cycle while req_ready stays high.
   req_word_t                      fifo_word;
   logic                           fifo_ready;
   logic                           fifo_dead;
@@ -63,7 +65,6 @@ module vmt_dispatch_req_fifo
   logic                           head_dead_q;
   logic                           head_live;
   logic                           head_move;
-  logic                           head_free;
   logic                           head_kill;
 
   logic                           out_free;
@@ -84,9 +85,8 @@ module vmt_dispatch_req_fifo
   // closes or is aborted meanwhile.
   assign out_free = !req_valid || req_ready;
   assign head_move = head_live && out_free;
-  assign head_free = !head_live || out_free;
-  assign fifo_pop = fifo_ready && head_free;
-  assign out_bypass = fifo_pop && out_free && !head_live && fifo_live;
+  assign fifo_pop = fifo_ready && !head_valid_q;
+  assign out_bypass = fifo_pop && out_free && fifo_live;
 
   assign fifo_disp_count = fifo_count_q;
   assign fifo_disp_empty = (fifo_count_q == '0) && !head_valid_q && !req_valid;
@@ -145,17 +145,18 @@ module vmt_dispatch_req_fifo
   // ==========================================================================
   // Head register
   // ==========================================================================
+  // A dead word leaves the head register without waiting for the output.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid_q <= 1'b0;
       head_word_q  <= '0;
       head_dead_q  <= 1'b0;
-    end else if (head_free) begin
+    end else if (!head_valid_q) begin
       head_valid_q <= fifo_pop && !out_bypass;
-      if (fifo_pop) begin
-        head_word_q <= fifo_word;
-        head_dead_q <= fifo_dead;
-      end
+      head_word_q  <= fifo_word;
+      head_dead_q  <= fifo_dead;
+    end else if (!head_live || out_free) begin
+      head_valid_q <= 1'b0;
     end else if (head_kill) begin
       head_dead_q <= 1'b1;
     end
@@ -170,7 +171,7 @@ module vmt_dispatch_req_fifo
       req_data  <= '0;
     end else if (out_free) begin
       req_valid <= head_move || out_bypass;
-      req_data  <= head_live ? head_word_q : fifo_word;
+      req_data  <= head_valid_q ? head_word_q : fifo_word;
     end
   end
 
