@@ -112,13 +112,18 @@ module vmt_gather
 
   // The abort compares read a copy of each slot identifier, because the
   // slot file copy drives every reply compare and is too slow to reach the
-  // oldest-slot pick in the same cycle.
+  // oldest-slot pick in the same cycle. The copy is reset, which also keeps
+  // synthesis from merging it back into the slot file.
   logic [NUM_SLOTS-1:0][ID_W-1:0] slot_abort_id_q;
 
-  always_ff @(posedge clk) begin
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      if (slot_write_sel[slot]) begin
-        slot_abort_id_q[slot] <= disp_gath_wr_cand.id;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_abort_id_q <= '0;
+    end else begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        if (slot_write_sel[slot]) begin
+          slot_abort_id_q[slot] <= disp_gath_wr_cand.id;
+        end
       end
     end
   end
