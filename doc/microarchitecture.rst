@@ -123,16 +123,17 @@ the gatherer refuse loads and writes while they are in reset and in the cycle
 after it.
 
 Every request lane has a FIFO of 16 words, a head register and the output
-register that drives ``req_valid`` and ``req_data``. The FIFO head is moved
-into the head register without looking at its crossing, which keeps the open
-lookup off the pointers and the count. The output register is loaded from the
-head register, or straight from the FIFO while the head register is empty,
-only when the crossing is open and does not close at the end of that cycle.
-A newly presented request therefore always belongs to an open crossing. A
-word of a closed or aborted crossing is dropped from the head register, one
-per cycle. With ``req_ready`` held high a lane transfers one request per
-cycle. The start check of a crossing counts the FIFO words only, because the
-two registers behind it add room.
+register that drives ``req_valid`` and ``req_data``. The FIFO is popped only
+while the head register is empty, so the pointers and the count depend on
+flops alone and neither ``req_ready`` nor the open lookup reaches them. A
+popped word is loaded straight into the output register when that register is
+free and the crossing is open and does not close at the end of the cycle.
+Otherwise it waits in the head register, which loads the output register
+under the same condition. A newly presented request therefore always belongs
+to an open crossing. A word of a closed or aborted crossing is dropped from
+the head register. With ``req_ready`` held high a lane transfers one request
+per cycle. The start check of a crossing counts the FIFO words only, because
+the two registers behind it add room.
 
 The decision builder merges a result into the pT fields of its slot in two
 cycles. The slot is read in the cycle after the result is taken and written
