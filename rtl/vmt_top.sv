@@ -111,6 +111,8 @@ module vmt_top
   result_t                               pool_dec_result;
 
   logic          [          NUM_IDS-1:0] dec_all_open;
+  logic                                  dec_disp_close_valid;
+  logic          [             ID_W-1:0] dec_disp_close_id;
   logic                                  dec_all_abort_valid;
   logic          [             ID_W-1:0] dec_all_abort_id;
   logic          [                  1:0] dec_regs_bank_busy;
@@ -171,6 +173,8 @@ module vmt_top
       .regs_disp_tbl_wr    (regs_all_tbl_wr),
       .regs_disp_half      (regs_all_half),
       .dec_disp_open       (dec_all_open),
+      .dec_disp_close_valid(dec_disp_close_valid),
+      .dec_disp_close_id   (dec_disp_close_id),
       .dec_disp_abort_valid(dec_all_abort_valid),
       .dec_disp_abort_id   (dec_all_abort_id),
       .gath_disp_free      (gath_disp_free),
@@ -246,6 +250,8 @@ module vmt_top
       .dec_valid           (dec_valid),
       .dec_data            (dec_data),
       .dec_all_open        (dec_all_open),
+      .dec_disp_close_valid(dec_disp_close_valid),
+      .dec_disp_close_id   (dec_disp_close_id),
       .dec_all_abort_valid (dec_all_abort_valid),
       .dec_all_abort_id    (dec_all_abort_id),
       .dec_regs_bank_busy  (dec_regs_bank_busy),
