@@ -45,7 +45,7 @@ elab:
 # ============================================================================
 # Simulation
 # ============================================================================
-$(BUILD)/sim/top.f: $(RTL_F) $(MACROS) $(CHECKERS)
+$(BUILD)/sim/top.f: $(RTL_F) $(RTL_SRCS) $(MACROS) $(CHECKERS)
 	@mkdir -p $(dir $@)
 	cat $(RTL_F) > $@
 	for f in $(MACROS) $(CHECKERS); do echo $$f >> $@; done

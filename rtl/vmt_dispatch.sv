@@ -49,7 +49,6 @@ module vmt_dispatch
   localparam int unsigned ROW_W = $bits(cand_t) * MAX_CAND;
   localparam int unsigned MAP_DEPTH = 1 << SECTOR_W;
   localparam int unsigned LANE_SEL_W = $clog2(NUM_M1_WIN);
-  localparam int unsigned TBL_INDEX_W = $bits(regs_disp_tbl_wr.index);
 
   typedef struct packed {
     logic [ID_W-1:0]     id;
