@@ -3,13 +3,16 @@
 # draw.sh
 # Draws RTL lines for mutants and appends them to the table
 # ============================================================================
-# usage: draw.sh COUNT [SEED]   (half of the rows from control lines)
+# usage: draw.sh COUNT [SEED [CONTROL]]   (CONTROL rows from control lines,
+# half of COUNT by default)
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 count=${1:-30}
 seed=${2:-vagos}
+control=${3:-$((count / 2))}
 table=dv/mutants/mutants.tsv
+removed=dv/mutants/removed.txt
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
@@ -47,12 +50,13 @@ for class in control data; do
      !(($1":"$2) in used)' "$work/$class" > "$work/$class.free"
 done
 
-half=$((count / 2))
-shuf -n "$half" --random-source=<(yes "$seed") "$work/control.free" \
+shuf -n "$control" --random-source=<(yes "$seed") "$work/control.free" \
   | sed 's/^/control:/' > "$work/pick"
-shuf -n "$((count - half))" --random-source=<(yes "$seed") "$work/data.free" \
+shuf -n "$((count - control))" --random-source=<(yes "$seed") "$work/data.free" \
   | sed 's/^/data:/' >> "$work/pick"
 
-next=$(($(grep -vc '^#' "$table") ))
+# ids are never reused, also those of rows that left the table
+last=$(cat "$table" "$removed" 2>/dev/null | grep -oE '^M[0-9]+' | tr -d M | sort -n | tail -1)
+next=$((10#${last:-0} + 1))
 python3 dv/mutants/operator.py "$work/pick" "$next" >> "$table"
 echo "table: $(($(grep -vc '^#' "$table") - 1)) rows"
