@@ -204,7 +204,9 @@ cycles after it, so pops are always at least ten cycles apart. No marker is
 dropped during the wait, and other words keep arriving. In the restart pop
 cycle r the supervisor checks the restart: if any of the 52 identifiers
 RESTART_ID to RESTART_ID + 51 (modulo 128) is open (section 9.1) in cycle
-r − 1, it pops every lane's marker and hunts again. Otherwise the pop in cycle
+r − 1, it pops every lane's marker and hunts again. Such a blocked restart
+is a pop for the overflow rule of section 4.2, so an overflow before it does
+not mark the next pop in error. Otherwise the pop in cycle
 r is the crossing RESTART_ID, its word carries RESYNC, and reading goes on
 every ten cycles. Identifiers skipped this way are lost crossings and have no word.
 
@@ -633,9 +635,10 @@ of the standby bank at 0x4000 + 4·a, entry 4a in bits 7:0. It is write-only.
    ==========================================================  ============
 
 Every access completes without wait states, except a spy window access with
-all four strobes set, which inserts at least two. Read data and PSLVERR are
-decided in the setup cycle, so an access that meets the release of reset takes
-one more wait state.
+all four strobes set, which inserts at least two. The release of ``rst_n`` is
+synchronized, so when ``rst_n`` is first high in cycle r no access completes
+before cycle r + 3. An access set up in cycle r takes two wait states, one set
+up in cycle r + 1 takes one, and later ones take none.
 
 10.7 Register side effects
 --------------------------
