@@ -35,8 +35,9 @@ and all run in ``make test``.
    DR-5   A latency decrease of 5 cycles discarded a       low       Crossings are discarded only when their         test_dr5_dr9_latency_decrease
           crossing.                                                  release would not be later than the last one.
    DR-6   An error read popped the marker that recovery    high      An error pop keeps a head with flag1 set at     test_dr6_faults_around_marker*
-          needed, losing about 256 crossings.                        RESTART_ID − 1 and RESTART_ID, and a full lane
-                                                                     holding a marker drops it and hunts again.
+          needed, losing about 256 crossings.                        RESTART_ID − 1 and RESTART_ID, and a lane
+                                                                     holding a marker gives it up only when a word
+                                                                     would otherwise be lost (CF-1).
    DR-7   A restart reused identifiers still open in the   high      A restart needs the 52 identifiers from         test_dr7_leave_injection
           ring after leaving injection.                              RESTART_ID to be closed.
    DR-8   An aborted crossing stayed open, so its held     medium    A crossing closes at its deadline. Replies for  test_dr8, test_reply_around_*
@@ -103,3 +104,34 @@ plan was changed and the change reviewed in the same way.
           t + 206, so target 2 fails.
    =====  ===============================================  ========  ==============================================  ==============================
 
+4 Closure findings
+==================
+
+Retiming the design for 400 MHz and testing recovery at the full lane skew
+changed the alignment rules. The cases below were worked through the changed
+plan in the same way before the RTL was changed, and the table keeps them.
+
+.. table:: Closure findings
+
+   =====  ===============================================  ========  ==============================================  ==============================
+   Id     Failing case                                     Severity  Fix                                             Covered by
+   =====  ===============================================  ========  ==============================================  ==============================
+   CF-1   At 150 cycles of skew the lead lane holds 16     high      A lane keeps its marker in a full FIFO and      test_first_start_full_skew,
+          words a few cycles before the lag lane's                   gives it up only when a word is taken while     test_flip*_lane, test_drop_*,
+          marker arrives. Dropping the marker of a full              the FIFO is full and not every head is a        test_target3_full_skew
+          lane there meant that a first start or a                   marker.
+          recovery never ended.
+   CF-2   A duplicated word on a lane that holds 16 words  medium    None. A 16-deep FIFO cannot hold the extra      test_dup_lead_lane,
+          at a pop overflows the FIFO and destroys a real            word, and the port contract allows the skew.    test_dup_lead_lane_steady_jitter
+          word up to 15 crossings ahead of the error pop,            Section 4.3 states the bound of 143, and the    (known failures)
+          so recovery can cost up to 143 crossings.                  README lists the miss.
+   CF-3   An overflow during the wait before a blocked     medium    A blocked restart pop is a pop for the          test_dup_lag_lane_steady_jitter
+          restart marked the next restart pop in error,              overflow rule, so the overflow is not carried
+          so the lanes could hunt forever.                           into the next pop.
+   CF-4   The pT table write reached 32 macros from one    medium    Each copy and bank registers the write before   make synth, assertion
+          register in one cycle and missed the clock by              its macros, so the standby bank is written one  a_staged_write_other_bank
+          1,027 ps.                                                  cycle later, in every copy at once.
+   CF-5   Registering the request outputs could present a  medium    The decision builder announces each close one   test_dr8, request assertion
+          request in the cycle its crossing closes.                  cycle ahead, and the output register loads
+                                                                     only a request whose crossing stays open.
+   =====  ===============================================  ========  ==============================================  ==============================
