@@ -64,6 +64,8 @@ module vmt_decision_queue #(
   // ==========================================================================
   // Pointers
   // ==========================================================================
+  logic [PTR_W-1:0] read_ptr_after;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_ptr <= '0;
@@ -72,11 +74,13 @@ module vmt_decision_queue #(
     end
   end
 
+  assign read_ptr_after = read_ptr + PTR_W'(1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_ptr <= '0;
     end else if (pop_take) begin
-      read_ptr <= read_ptr + PTR_W'(1);
+      read_ptr <= read_ptr_after;
     end
   end
 
@@ -85,19 +89,24 @@ module vmt_decision_queue #(
   // ==========================================================================
   // head_due is set in every cycle in which the head time equals now. It is
   // worked out a cycle ahead for the head that follows this cycle's pop and
-  // push, so the pop does not wait for the head read and the compare.
+  // push. Every entry is compared with now + 1 in parallel, so only one bit
+  // per entry goes through the head multiplexers.
   logic [TIME_W-1:0] now_next;
-  logic [ PTR_W-1:0] read_ptr_after;
+  logic [ DEPTH-1:0] entry_due;
   logic              due_same;
   logic              due_after;
   logic              due_push;
   logic              due_next;
 
-  assign now_next       = now + TIME_W'(1);
-  assign read_ptr_after = read_ptr + PTR_W'(1);
-  assign due_same       = (level != '0) && (entries[read_ptr].time_key == now_next);
-  assign due_after      = (level > LEVEL_W'(1)) && (entries[read_ptr_after].time_key == now_next);
-  assign due_push       = push_take && (push_time == now_next);
+  assign now_next = now + TIME_W'(1);
+
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_due
+    assign entry_due[entry] = (entries[entry].time_key == now_next);
+  end
+
+  assign due_same  = (level != '0) && entry_due[read_ptr];
+  assign due_after = (level > LEVEL_W'(1)) && entry_due[read_ptr_after];
+  assign due_push  = push_take && (push_time == now_next);
 
   always_comb begin
     if (pop_take) begin

@@ -115,6 +115,20 @@ module vmt_track_engine
     return value;
   endfunction
 
+  // step_at - 1 with the decrement folded into the constants, since the scale
+  // is one-hot
+  function automatic bound_t step_less_at(input int unsigned column,
+                                          input logic [NUM_SCALES-1:0] scale);
+    bound_t value;
+    value = '0;
+    for (int region = 0; region < NUM_SCALES; region++) begin
+      if (scale[region]) begin
+        value = value | ((bound_t'(2 * column + 1) <<< region) - bound_t'(1));
+      end
+    end
+    return value;
+  endfunction
+
   // top bits of the pad centre 2 ox + step
   function automatic logic [X_TOP_W-1:0] centre_top(input logic [ORIGIN_W-1:0] origin,
                                                     input bound_t step);
@@ -321,7 +335,7 @@ module vmt_track_engine
       m4_region <= cand_geo[geo_of_ref(REF_M4)].region;
       m5_region <= cand_geo[geo_of_ref(REF_M5)].region;
       for (int col = 0; col < PADS_SMALL; col++) begin
-        m2_step_less[col]  <= step_at(col, m2_scale) - bound_t'(1);
+        m2_step_less[col]  <= step_less_at(col, m2_scale);
         m2_bound_high[col] <= step_at(col, m2_scale) + ~bound_t'(m2_limit_x);
         m2_bound_low[col]  <= step_at(col, m2_scale) + bound_t'(m2_limit_x);
       end
