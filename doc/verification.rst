@@ -400,7 +400,7 @@ tests.
 
 Counter saturation cannot be reached at 32 bits in simulation, so it is
 tested in the unit bench ``dv/unit/counter`` with ``vmt_regs_counter`` at
-COUNT_W = 9, set in its file list. Section 10.7 does not fix the cycle in
+COUNT_W = 12, set in its file list. Section 10.7 does not fix the cycle in
 which an increment is added, so the bench accepts a count that follows one of
 three readings in every cycle of a test: the increment added at the next edge,
 held one cycle first, or held one cycle first and dropped together with the

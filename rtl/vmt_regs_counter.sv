@@ -17,6 +17,10 @@ module vmt_regs_counter #(
     output logic [COUNT_W-1:0] count
 );
 
+  if (COUNT_W < LOW_W + 2) begin : g_width_check
+    $error("vmt_regs_counter: COUNT_W must be at least LOW_W + 2");
+  end
+
   // ==========================================================================
   // Carry select
   // ==========================================================================

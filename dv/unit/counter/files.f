@@ -1,2 +1,2 @@
 rtl/vmt_regs_counter.sv
--GCOUNT_W=9
+-GCOUNT_W=12
