@@ -117,6 +117,7 @@ formal:
 	@mkdir -p $(BUILD)/formal
 	sby -f --prefix $(BUILD)/formal/vmt_decision formal/vmt_decision.sby
 	sby -f --prefix $(BUILD)/formal/M19 formal/mutants/M19_equiv.sby
+	sby -f --prefix $(BUILD)/formal/M33 formal/mutants/M33_equiv.sby
 
 # ============================================================================
 # Line and branch coverage under Verilator
