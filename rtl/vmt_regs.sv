@@ -262,10 +262,8 @@ module vmt_regs
 
   always_comb begin
     addr_sel = SEL_NONE;
-    for (int word = 0; word < PAGE_WORDS; word++) begin
-      if (page_word[word]) begin
-        addr_sel = page_sel(word);
-      end
+    if (|page_word) begin
+      addr_sel = page_sel(int'(paddr[PAGE_IDX_W+1:2]));
     end
     if (in_counters) begin
       addr_sel = SEL_COUNTER;
