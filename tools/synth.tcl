@@ -33,7 +33,8 @@ read_sdc $sdc
 # ----------------------------------------------------------------------------
 synthesize
 report_results > $out_dir/results.rpt
-report_checks -path_count 5000 -group_path_count 5000 -format end > $out_dir/endpoints.rpt
+report_checks -path_count 1000000 -group_path_count 1000000 -format end -as_given \
+  > $out_dir/endpoints.rpt
 report_checks -path_count 5 > $out_dir/paths.rpt
 report_cell_usage > $out_dir/cells.rpt
 write_netlist $out_dir/$top.v

@@ -38,11 +38,11 @@ endef
 
 # ----------------------------------------------------------------------------
 # synthesis at the slow corner: $(1) top, $(2) file list, $(3) sdc,
-# $(4) output folder, $(5) libraries, $(6) period in ps
+# $(4) output folder, $(5) libraries, $(6) period in ps, $(7) slack waivers
 # ----------------------------------------------------------------------------
 define synth_run
 	@mkdir -p $(4)
 	$(GATESYN) tools/synth.tcl $(1) $(2) $(3) $(4) $(5) > $(4)/synth.log 2>&1 \
 	  || (tail -30 $(4)/synth.log; exit 1)
-	$(PYTHON) tools/check_synth.py $(4) $(6)
+	$(PYTHON) tools/check_synth.py $(4) $(6) $(7)
 endef
