@@ -97,7 +97,7 @@ PERIOD_PS   := 2500
 
 synth:
 	@mkdir -p $(BUILD)/synth
-	$(call synth_run,$(TOP),$(RTL_F),syn/vmt_top.sdc,$(BUILD)/synth,$(SLOW_LIBS),$(PERIOD_PS))
+	$(call synth_run,$(TOP),$(RTL_F),syn/vmt_top.sdc,$(BUILD)/synth,$(SLOW_LIBS),$(PERIOD_PS),syn/slack_waivers.txt)
 
 # ============================================================================
 # Mutants
