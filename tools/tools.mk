@@ -46,3 +46,25 @@ define synth_run
 	  || (tail -30 $(4)/synth.log; exit 1)
 	$(PYTHON) tools/check_synth.py $(4) $(6) $(7)
 endef
+
+# ----------------------------------------------------------------------------
+# gate-level runs: as cocotb_run but started from X, and a plain testbench
+# with $(1) build dir, $(2) file list, $(3) testbench, $(4) top. The cell
+# models' timing checks are off because the netlist carries no delays.
+# ----------------------------------------------------------------------------
+define gl_cocotb_run
+	@mkdir -p $(1)
+	@rm -f $(1)/results.xml
+	COCOTB_TEST_MODULES=$(4) COCOTB_TOPLEVEL=$(3) COCOTB_RANDOM_SEED=$(6) \
+	COCOTB_RESULTS_FILE=$(1)/results.xml PYTHONPATH=$(5) \
+	PYGPI_PYTHON_BIN=$(COCOTB_PY) GPI_USERS="$(COCOTB_GPI)" \
+	$(POPPY) sim --timescale 1ns/1ps -nospecify -vpi $(COCOTB_VPI) -f $(2) --top $(3) \
+	  > $(1)/sim.log 2>&1; \
+	  echo $$? > $(1)/sim.rc
+endef
+
+define gl_sim_run
+	@mkdir -p $(1)
+	$(POPPY) sim --timescale 1ns/1ps -nospecify -f $(2) $(3) --top $(4) \
+	  > $(1)/sim.log 2>&1 || (tail -20 $(1)/sim.log; exit 1)
+endef
