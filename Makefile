@@ -120,3 +120,30 @@ formal:
 # ============================================================================
 coverage: $(BUILD)/sim/top.f
 	VMT_XINGS=2000 dv/coverage.sh $(BUILD)/sim/top.f
+
+# ============================================================================
+# Gate-level simulation of the synthesized netlist
+# ============================================================================
+GL_NETLIST  := $(BUILD)/synth/$(TOP).v
+GL_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GL_CELLS    := $(sort $(wildcard $(GL_CELL_DIR)/*RVT*.v)) $(GL_CELL_DIR)/empty.v
+
+.PHONY: gl gl-top gl-reset
+
+gl: gl-top gl-reset
+
+$(GL_NETLIST): $(RTL_SRCS)
+	@echo "$@ is missing or older than the RTL: run make synth first"; exit 1
+
+$(BUILD)/gl/netlist.f: $(GL_NETLIST) $(MACROS)
+	@mkdir -p $(dir $@)
+	@rm -f $@
+	for f in $(GL_CELLS) $(GL_NETLIST) $(MACROS); do echo $$f >> $@; done
+
+gl-top: $(BUILD)/gl/netlist.f
+	$(call gl_cocotb_run,$(BUILD)/gl/top,$(BUILD)/gl/netlist.f,$(TOP),test_gl_top,$(ROOT)/dv/gl:$(PYPATH),$(SEED))
+	$(PYTHON) dv/check_results.py $(BUILD)/gl/top/results.xml
+
+gl-reset: $(BUILD)/gl/netlist.f dv/gl/vmt_gl_reset_tb.sv
+	$(call gl_sim_run,$(BUILD)/gl/reset,$(BUILD)/gl/netlist.f,dv/gl/vmt_gl_reset_tb.sv,vmt_gl_reset_tb)
+	@grep "^reset check:" $(BUILD)/gl/reset/sim.log
