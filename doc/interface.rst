@@ -190,9 +190,11 @@ the marker that recovery needs, so it is kept.
 A marker is a word with flag1 = 1 and flag0 equal to bit 0 of RESTART_ID.
 After an erroneous pop, reading stops and every lane hunts: a lane whose head
 is not a marker pops it (one word per cycle), and a lane that is empty drops
-incoming words that are not markers. A lane whose FIFO holds 16 words while
-its head is a marker pops that marker and hunts again, so that all lanes meet
-at a later common marker.
+incoming words that are not markers. A lane whose head is a marker keeps it,
+also when its FIFO holds 16 words. It gives the marker up only where a word
+would otherwise be lost. When a word is taken while its FIFO holds 16 words,
+its head is a marker and not every lane's head is a marker, that marker is
+popped in the same cycle, the word is stored, and the lane hunts again.
 
 Let c be the first cycle in which every lane's head is a marker. The restart
 pop is in cycle c + 4, so the marker that completes the set, taken in cycle
@@ -202,7 +204,9 @@ cycles after it, so pops are always at least ten cycles apart. No marker is
 dropped during the wait, and other words keep arriving. In the restart pop
 cycle r the supervisor checks the restart: if any of the 52 identifiers
 RESTART_ID to RESTART_ID + 51 (modulo 128) is open (section 9.1) in cycle
-r − 1, it pops every lane's marker and hunts again. Otherwise the pop in cycle
+r − 1, it pops every lane's marker and hunts again. Such a blocked restart
+is a pop for the overflow rule of section 4.2, so an overflow before it does
+not mark the next pop in error. Otherwise the pop in cycle
 r is the crossing RESTART_ID, its word carries RESYNC, and reading goes on
 every ten cycles. Identifiers skipped this way are lost crossings and have no word.
 
@@ -211,11 +215,21 @@ uses the same procedure, with the FIFOs emptied.
 
 With a single fault and identifiers that follow the front end's counter,
 recovery loses at most 128 crossings when the words of one crossing arrive
-within 140 cycles of each other. At the full skew a lane 15 crossings ahead
-holds 16 words, so a duplicated word on it overflows the FIFO, and that fault
-can cost up to 141 crossings. Two faults can defeat the marker rule: a false
-marker with the restart parity met while hunting restarts that lane
-misaligned, and the error is seen about 128 crossings later.
+within 140 cycles of each other. At the full skew of section 2.1 this still
+holds for flag errors, dropped words and a duplicated word on a lane that
+holds at most 15 words at a pop, and the lanes of a first start meet at the
+first marker crossing whose words all arrive after hunting began.
+
+Beyond 140 cycles a lane can hold 16 words at a pop, and a duplicated word on
+it overflows its FIFO. The overflow is an error at the next pop p. When the
+duplicate itself is the word lost, the lane is intact. Otherwise the word lost
+is crossing p + 15 and the duplicate stays in the FIFO ahead of it, so a
+restart at a marker of crossings p + 1 to p + 15 leaves that lane misaligned
+or without its marker, and the fault can cost up to 143 crossings.
+
+Two faults can defeat the marker rule: a false marker with the restart parity
+met while hunting restarts that lane misaligned, and the error is seen about
+128 crossings later.
 
 4.4 Release order and declared gaps
 -----------------------------------
@@ -620,9 +634,11 @@ of the standby bank at 0x4000 + 4·a, entry 4a in bits 7:0. It is write-only.
    spy window access while the datapath uses that spy RAM      none
    ==========================================================  ============
 
-Only spy window accesses insert wait states, at least one each. Read data and
-PSLVERR are decided in the setup cycle, so an access that meets the release of
-reset takes one more wait state.
+Every access completes without wait states, except a spy window access with
+all four strobes set, which inserts at least two. The release of ``rst_n`` is
+synchronized, so when ``rst_n`` is first high in cycle r no access completes
+before cycle r + 3. An access set up in cycle r takes two wait states, one set
+up in cycle r + 1 takes one, and later ones take none.
 
 10.7 Register side effects
 --------------------------

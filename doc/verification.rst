@@ -59,9 +59,11 @@ The components and their controls are given in the following table.
    Component           Behaviour and controls
    ==================  ============================================================
    Section links       56 lanes, phase P\ :sub:`l` up to 150 cycles, jitter ±2
-                       cycles per word, front-end counter with restart. Faults per
-                       lane and crossing: flipped flag0 or flag1, dropped,
-                       duplicated and extra words, a silent span, a counter offset.
+                       cycles per word, front-end counter with restart. The jitter
+                       range of one lane can be fixed or follow a rule per
+                       crossing. Faults per lane and crossing: flipped flag0 or
+                       flag1, dropped, duplicated and extra words, a silent span,
+                       a counter offset.
    Front end           128-crossing pad-map ring indexed by identifier, round trip
                        plus a random spread per reply, so replies of different
                        stations are reordered. Random backpressure on
@@ -290,10 +292,141 @@ The targets are measured by the tests below over ``VMT_XINGS`` crossings,
              test_target1_latency_200                    errors, rejected words
    2         test_target2_no_timeout                     worst-case crossings, TIMEOUT and
                                                          BUSY words (both must be zero)
-   3         test_target3_flag_mismatch_and_recovery     one lane fault every 280 to 420
-                                                         crossings, SYNC in the fault's own
-                                                         word, crossings lost per recovery
+   3         test_target3_flag_mismatch_and_recovery,    one lane fault every 280 to 420
+             test_target3_full_skew                      crossings on a random lane, outer
+                                                         lanes 140 and 150 cycles apart in
+                                                         the marker pattern of section 4.5,
+                                                         SYNC of a flag fault in its own
+                                                         word, crossings lost per fault
    ========  ==========================================  ==================================
+
+4.5 Recovery at the full skew
+-----------------------------
+
+The recovery tests drive the links at the full skew of the port contract.
+Lane 3 leads and lane 50 lags by exactly 150 cycles in every crossing, and the
+other lanes jitter by ±2 cycles between them. In the marker pattern both outer
+lanes are 2 cycles late on a marker crossing and 2 cycles early on the 15
+crossings after it, so the lead lane holds 16 words a few cycles before the lag
+lane's marker arrives. With steady jitter the outer lanes have none, and the
+lead lane holds 16 words at every pop. The links start with steady jitter,
+and the pattern applies from the first word on.
+
+A fault test places one fault on one outer lane at R − 1, R, R + 1 and R + 14
+for a marker crossing R, 300 crossings apart. Crossings lost are counted from
+the decision words. The identifiers of two consecutive words give the gap
+modulo 128, and their release cycles select the wrap. The losses of every
+recovery that one fault causes are added and compared with 128. A flag fault
+must be reported in the word of its own crossing. Links that have not
+restarted 300 crossings after the marker are restarted through ENABLE before
+the next fault.
+
+The tests are listed in the following table.
+
+.. table:: Full-skew recovery tests
+
+   ==========================================  =========================================
+   Test                                        Stimulus and checks
+   ==========================================  =========================================
+   test_flip0_lead_lane,                       flag0 flipped on lane 3 or lane 50,
+   test_flip0_lag_lane                         marker pattern, loss per fault, own word
+   test_flip1_lead_lane,                       flag1 flipped, as above
+   test_flip1_lag_lane
+   test_drop_lead_lane,                        dropped word, loss per fault
+   test_drop_lag_lane
+   test_dup_lead_lane,                         duplicated word, loss per fault
+   test_dup_lag_lane
+   test_dup_lead_lane_steady_jitter,           duplicated word with steady jitter, where
+   test_dup_lag_lane_steady_jitter             a duplicate of R − 1 on lane 3 pushes
+                                               marker R out of the full FIFO
+   test_first_start_full_skew,                 first start in the marker pattern or with
+   test_first_start_full_skew_steady_jitter    steady jitter, first pop START_WAIT
+                                               cycles after the last marker of the first
+                                               marker crossing taken wholly after
+                                               ENABLE, no SYNC in 300 crossings
+   ==========================================  =========================================
+
+The model's own tests repeat every fault case with both jitter schedules. The
+four cases in which a duplicate on lane 3 costs more than 128 crossings, as
+section 4.3 of the datasheet admits, are marked as expected failures.
+
+4.6 Register file
+-----------------
+
+The register file is tested at the top level by ``dv/tb/test_top_regs.py``.
+The model predicts ERR, IRQ_EN, FREEZE_MASK, LANE_ERR, NOT_READY and every
+event counter, and ``irq`` is compared with the model in every cycle of these
+tests.
+
+.. table:: Register-file tests
+
+   ========================================  =========================================
+   Test                                      Stimulus and checks
+   ========================================  =========================================
+   test_first_access_and_refused_accesses    seven accesses queued from the first
+                                             cycle after ``rst_n`` rises, then every
+                                             row of the PSLVERR table that needs no
+                                             traffic (unmapped and misaligned
+                                             addresses, write strobes, read-only
+                                             registers, write-only tables, range
+                                             checks on all 32 bits), nothing changed
+                                             afterwards, accepted edge values,
+                                             ``pprot`` ignored, no wait state
+                                             outside the spy window
+   test_spy_window_wait_states               spy buffer and command accesses while
+                                             IDLE, at least two wait states each
+   test_refusals_under_traffic               static table and HALF writes outside
+                                             IDLE, shadow write and COMMIT while
+                                             COMMIT_PENDING, LUT_SWAP and pT write
+                                             while LUT_SWAP_PENDING, pT write while
+                                             the standby bank is in flight, spy
+                                             commands while the spy records
+   test_error_register_and_irq               RESYNC, SYNC, OVERFLOW, TIMEOUT, MISSING,
+                                             MISMATCH and LATE each left alone in ERR,
+                                             then enabled, masked, all enabled, ERR
+                                             written with zero and cleared, with
+                                             ``irq`` held steady for 40 cycles each
+                                             time, CNT_WORDS cleared under traffic,
+                                             every counter cleared after the stop
+   test_busy_irq                             request lanes held for 450 cycles at
+                                             L = 511 until BUSY, then the same ERR
+                                             and ``irq`` sequence for BUSY, loose
+   test_lane_status_hunting_and_error        NOT_READY, LANE_ERR, HALF and HUNTING
+                                             read through a first start, LANE_ERR
+                                             bits 3 and 45 and NOT_READY through the
+                                             recovery that follows, HALF write
+                                             refused while hunting
+   ========================================  =========================================
+
+Counter saturation cannot be reached at 32 bits in simulation, so it is
+tested in the unit bench ``dv/unit/counter`` with ``vmt_regs_counter`` at
+COUNT_W = 9, set in its file list. Section 10.7 does not fix the cycle in
+which an increment is added, so the bench accepts a count that follows one of
+three readings in every cycle of a test: the increment added at the next edge,
+held one cycle first, or held one cycle first and dropped together with the
+held one by a clear. The reading that held is printed in the log. In the run
+of ``make build/unit/counter/results.xml`` every test followed the first.
+
+.. table:: Counter unit tests
+
+   ====================================  =========================================
+   Test                                  Stimulus and checks
+   ====================================  =========================================
+   test_reset_value_and_single_events    zero after reset, single increments
+   test_random_events_and_clears         4,000 cycles of random increments and
+                                         clears, count compared in every cycle
+   test_carry_between_halves             every increment across the boundary of
+                                         the low half, never falling
+   test_saturation                       all ones held under further increments,
+                                         every approach to all ones, clears at
+                                         all ones with increments in the same
+                                         cycle
+   test_reset_while_counting             reset with a count, count from zero
+   ====================================  =========================================
+
+With these tests ``make coverage`` measured 96 of 96 lines and 66 of 66
+branches of ``vmt_regs.sv``. The counter bench is not part of that run, and
+``vmt_regs_counter.sv`` reached 4 of its 6 lines there.
 
 5 Cover points
 ==============
@@ -350,10 +483,18 @@ rules apply until the datasheet says otherwise.
    leaving injection at pop t                  hunting takes lane words from t + 1
    empty lane while hunting                    drops a non-marker word taken in a cycle in
                                                which it was empty at the start
-   FIFO of 16 words with a marker at its head  marker popped in the next hunting cycle
+   overflow in the wait of a blocked restart   cleared when the lanes hunt again, so it
+                                               does not fail the next restart pop
    ENABLE cleared in access cycle a            the first pop after cycle a is the last
    input spy row of a discarded crossing       not written, tests avoid it
    bank tag bits 905 and 906 of an input row   not compared
+   register read in setup cycle s              shows the state at the end of one of the
+                                               cycles s − 3 to s − 1, and ``irq`` in
+                                               cycle c follows ERR and IRQ_EN of one of
+                                               the cycles c − 3 to c − 1
+   ERR and CNT_FLAG events                     the flags of each word as it leaves
+   counter written in access cycle a           events of cycles a − 1 and a may or may
+                                               not be counted
    ==========================================  ==============================================
 
 7 Running

@@ -15,9 +15,10 @@ sys.path.insert(0, os.path.join(HERE, '..', 'tb'))
 
 import vmt_algo  # noqa: E402
 import vmt_geometry  # noqa: E402
-from vmt_links import FrontEnd, LaneDriver, Responder  # noqa: E402
+from vmt_links import (FrontEnd, LaneDriver, Responder, LEAD_LANE, LAG_LANE,  # noqa: E402
+                       outer_phases, hold_skew)
 from vmt_model import (VmtModel, unpack_decision, RESYNC, SYNC, TIMEOUT, MISSING, LATE,  # noqa: E402
-                       MISMATCH, OVERFLOW, REG)
+                       MISMATCH, OVERFLOW, REG, COUNTER_NAMES)
 from vmt_traffic import Traffic  # noqa: E402
 
 
@@ -213,6 +214,81 @@ def test_jitter_never_causes_sync():
     bench.run(20000)
     assert bench.words
     assert not any((x.word >> 24) & 1 for _, x in bench.words)
+
+
+# =============================================================================
+# Full lane skew
+# =============================================================================
+
+def full_skew_bench(seed, at_markers=True):
+    bench = Bench(seed=seed, plan=lambda n: {'empty': True}, phases=outer_phases(seed, 150),
+                  jitter=2)
+    hold_skew(bench.lanes, at_markers=at_markers)
+    return bench
+
+
+def fault_loss(bench):
+    """Crossings without a word from the first SYNC word to the last restart, or None."""
+    words = [x for _, x in bench.words]
+    sync = [k for k, x in enumerate(words) if (x.word >> 24) & 1]
+    if not sync:
+        return None
+    restart = [k for k in range(sync[-1] + 1, len(words)) if (words[k].word >> 31) & 1]
+    if not restart:
+        return None
+    first, last = words[sync[0]], words[restart[0]]
+    return round((last.t - first.t) / 10) - (restart[0] - sync[0])
+
+
+@pytest.mark.parametrize('at_markers', [False, True])
+def test_full_skew_first_start_and_no_sync(at_markers):
+    bench = full_skew_bench(31, at_markers)
+    enable(bench)
+    bench.run_until(lambda: bench.model.pops)
+
+    # the first marker crossing wholly taken after ENABLE completes the set
+    first_pop = bench.model.pops[0][0]
+    serial = 128
+    arrivals = [c for c, _ in bench.marker_cycles if 10 * serial - 10 < c < 10 * serial + 200]
+    assert len(arrivals) == 56
+    assert first_pop == max(arrivals) + 5 and max(arrivals) - min(arrivals) == 150
+
+    bench.run(20000)
+    assert len(bench.words) > 1900
+    assert not any((x.word >> 24) & 1 for _, x in bench.words)
+
+
+# Section 4.3 admits up to 143 lost crossings for a duplicate on a lane that
+# holds 16 words at a pop, against the target of 128.
+OVERFLOW_ADMITTED = {('dup', LEAD_LANE, -1, False): 'the overflow loses marker R',
+                     ('dup', LEAD_LANE, 0, False): 'restart at R leaves the lane misaligned',
+                     ('dup', LEAD_LANE, 1, False): 'restart at R leaves the lane misaligned',
+                     ('dup', LEAD_LANE, 0, True): 'restart at R leaves the lane misaligned'}
+
+
+def full_skew_cases():
+    for kind in ('flip0', 'flip1', 'drop', 'dup'):
+        for lane in (LEAD_LANE, LAG_LANE):
+            for offset in (-1, 0, 1, 14):
+                for at_markers in (False, True):
+                    reason = OVERFLOW_ADMITTED.get((kind, lane, offset, at_markers))
+                    marks = [pytest.mark.xfail(strict=True, reason=reason)] if reason else []
+                    yield pytest.param(kind, lane, offset, at_markers, marks=marks)
+
+
+@pytest.mark.parametrize('kind,lane,offset,at_markers', list(full_skew_cases()))
+def test_full_skew_fault_loss(kind, lane, offset, at_markers):
+    bench = full_skew_bench(32, at_markers)
+    enable(bench)
+    bench.run(3000)
+    serial = 384 + offset
+    bench.lanes.faults[(lane, serial)] = kind
+    bench.run(10 * (384 + 320) - bench.cycle)
+    lost = fault_loss(bench)
+    assert lost is not None and lost <= 128
+    if kind in ('flip0', 'flip1'):
+        first = next(x for _, x in bench.words if (x.word >> 24) & 1)
+        assert first.ident == serial % 128
 
 
 # =============================================================================
@@ -531,3 +607,126 @@ def test_identify_matches_algo_on_lanes():
         assert count == crossing.count
         checked += 1
     assert checked > 100
+
+
+# =============================================================================
+# Error register, interrupt, counters and lane status
+# =============================================================================
+
+def read(bench, name):
+    """Prediction for a read set up in the cycle after the last one run."""
+    model = bench.model
+    model.cycle = bench.cycle + 2
+    err, value = model.apb_access(False, REG[name] if isinstance(name, str) else name, 0,
+                                  setup=bench.cycle + 1)
+    assert not err
+    return value
+
+
+def counter(name):
+    return REG['CNT_BASE'] + 4 * COUNTER_NAMES.index(name)
+
+
+def test_error_register_and_counters_follow_words():
+    bench = Bench(seed=61, plan=lambda n: {'empty': True})
+    enable(bench)
+    bench.run(4000)
+    bench.lanes.faults[(12, 450)] = 'flip0'
+    bench.run(10 * 640 - bench.cycle)
+    flags = 0
+    counts = [0] * 8
+    for _, crossing in bench.words:
+        word_flags = (crossing.word >> 24) & 0xFF
+        flags |= word_flags
+        for bit in range(8):
+            counts[bit] += (word_flags >> bit) & 1
+    assert flags == (1 << SYNC) | (1 << RESYNC)
+    assert read(bench, 'ERR') == frozenset({flags})
+    assert read(bench, counter('words')) == frozenset({len(bench.words)})
+    for bit in range(8):
+        assert read(bench, counter('flag%d' % bit)) == frozenset({counts[bit]})
+    model = bench.model
+    assert read(bench, counter('recovery')) == frozenset({1})
+    assert read(bench, counter('lost')) == frozenset({model.counters['lost']})
+    assert model.counters['lost'] > 0
+
+
+def test_error_clear_and_irq_levels():
+    bench = Bench(seed=62, plan=lambda n: {'empty': True})
+    enable(bench)
+    bench.run(3000)
+    model = bench.model
+    assert model.err == 1 << RESYNC and model.irq_choices(bench.cycle + 1) == {0}
+    bench.write('IRQ_EN', 1 << RESYNC)
+    bench.run(5)
+    assert model.irq_choices(bench.cycle + 1) == {1}
+    bench.write('IRQ_EN', 0xFF & ~(1 << RESYNC))
+    bench.run(1)
+    assert model.irq_choices(bench.cycle + 1) == {0, 1}
+    bench.run(4)
+    assert model.irq_choices(bench.cycle + 1) == {0}
+    bench.write('IRQ_EN', 0xFF)
+    bench.write('ERR', 0)
+    bench.run(5)
+    assert model.irq_choices(bench.cycle + 1) == {1} and model.err == 1 << RESYNC
+    bench.write('ERR', 1 << RESYNC)
+    bench.run(5)
+    assert model.irq_choices(bench.cycle + 1) == {0}
+    assert read(bench, 'ERR') == frozenset({0})
+
+
+def test_counter_clear_leaves_two_cycles_open():
+    bench = Bench(seed=63, plan=lambda n: {'empty': True})
+    enable(bench)
+    bench.run(3000)
+    model = bench.model
+    words = len(bench.words)
+    assert read(bench, counter('words')) == frozenset({words})
+
+    # clear in the cycle a word leaves: that word may or may not be counted
+    release = model.to_release[0].release
+    bench.run(release - bench.cycle - 1)
+    bench.write(counter('words'), 0x1234)
+    bench.run(1)
+    assert bench.words[-1][0] == release
+    assert read(bench, counter('words')) == frozenset({0, 1})
+    bench.run(95)
+    assert read(bench, counter('words')) == frozenset({9, 10})
+
+    # a clear five cycles after a word is exact
+    release = model.to_release[0].release
+    bench.run(release + 4 - bench.cycle)
+    bench.write(counter('words'), 0)
+    bench.run(1)
+    assert bench.words[-1][0] == release
+    assert read(bench, counter('words')) == frozenset({0})
+
+
+def test_lane_status_idle_hunting_and_error():
+    bench = Bench(seed=64, plan=lambda n: {'empty': True})
+    model = bench.model
+    bench.run(5)
+    assert read(bench, 'NOT_READY0') == frozenset({0xFFFFFFFF})
+    assert read(bench, 'NOT_READY1') == frozenset({0x00FFFFFF})
+    assert read(bench, 'LANE_ERR0') == frozenset({0})
+    bench.run(1500)
+
+    # hunting lanes drop words until their marker, and all heads are markers at the wait
+    enable(bench)
+    bench.run(200)
+    assert model.state == 'hunt' and read(bench, 'NOT_READY0') == frozenset({0xFFFFFFFF})
+    bench.run_until(lambda: model.state == 'wait')
+    bench.run(3)
+    assert read(bench, 'NOT_READY0') == frozenset({0}) and read(bench, 'NOT_READY1') == frozenset({0})
+
+    # flag errors on one lane of each half
+    bench.run_until(lambda: model.state == 'read')
+    bench.run(2000)
+    serial = bench.lanes.next_serial + 40
+    bench.lanes.faults[(7, serial)] = 'flip1'
+    bench.lanes.faults[(50, serial)] = 'flip1'
+    bench.run_until(lambda: model.counters['recovery'] == 1)
+    bench.run(3)
+    assert read(bench, 'LANE_ERR0') == frozenset({1 << 7})
+    assert read(bench, 'LANE_ERR1') == frozenset({1 << 18})
+    assert model.state == 'hunt' and 0 not in read(bench, 'NOT_READY0')
