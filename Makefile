@@ -140,8 +140,7 @@ $(GL_NETLIST): $(RTL_SRCS)
 
 $(BUILD)/gl/netlist.f: $(GL_NETLIST) $(MACROS)
 	@mkdir -p $(dir $@)
-	@rm -f $@
-	for f in $(GL_CELLS) $(GL_NETLIST) $(MACROS); do echo $$f >> $@; done
+	printf '%s\n' $(GL_CELLS) $(GL_NETLIST) $(MACROS) > $@
 
 gl-top: $(BUILD)/gl/netlist.f
 	$(call gl_cocotb_run,$(BUILD)/gl/top,$(BUILD)/gl/netlist.f,$(TOP),test_gl_top,$(ROOT)/dv/gl:$(PYPATH),$(SEED))
