@@ -270,13 +270,16 @@ class Env:
 
         taken = []
         if req_valid:
-            req_data = value_of(dut.req_data)
-            if req_data is None:
-                self.error('unknown req_data with req_valid')
-                req_data = 0
+            # only lanes with req_valid are read, since an idle lane's data may be unknown
+            req_bits = str(dut.req_data.value)
             for lane in range(NUM_REQ_LANES):
                 if (req_valid >> lane) & 1:
-                    word = (req_data >> (16 * lane)) & 0xFFFF
+                    end = len(req_bits) - 16 * lane
+                    try:
+                        word = int(req_bits[end - 16:end], 2)
+                    except ValueError:
+                        self.error('unknown req_data on lane %d with req_valid' % lane)
+                        word = 0
                     if (ready >> lane) & 1:
                         model.request_taken(lane, word)
                         taken.append((lane, word))
