@@ -76,6 +76,8 @@ targets are the requirements' figures.
 | Slack at 2,500 ps, slow corner, layout estimate after repair | not negative | +8 ps | `make synth` |
 | Worst slack at 2,500 ps, ideal clock, before repair | | −1,027 ps (pT table write fan-out), align −343 ps, regs −153 ps | `make synth` |
 | Cells, registers, area | | 479,334 cells, 99,651 registers, 84,013 um2 | `make synth` |
+| Synthesized netlist against the model, 50 random crossings from unknown state | pass | pass, 64 words, 6,752 cycles | `make gl-top` |
+| Control outputs known after reset from unknown state, 2,000 cycles | all known | all known | `make gl-reset` |
 | Decision ring and abort path at four slots | proved | proved unbounded (k-induction) | `make formal` |
 | Line coverage of rtl/ under Verilator, same testbenches | 90 % | 95.9 % (463 of 483), no exclusions | `make coverage` |
 | Branch coverage of rtl/ under Verilator, same testbenches | 90 % | 98.1 % (575 of 586), no exclusions | `make coverage` |
