@@ -73,9 +73,9 @@ targets are the requirements' figures.
 | Flag mismatches reported in their own crossing's word | all | 56 of 56 | `make test` (test_target3_flag_mismatch_and_recovery) |
 | Crossings lost per recovery | at most 128 | at most 127, mean 68.9 | `make test` (test_target3_flag_mismatch_and_recovery) |
 | Engine load to result, 16 M3 pads hit and every station full | at most 40 cycles | 38 to 39 cycles | `make test` (unit/track test_worst_case) |
-| Slack at 2,500 ps, slow corner, layout estimate after repair | not negative | +8 ps | `make synth` |
-| Worst slack at 2,500 ps, ideal clock, before repair | | −1,027 ps (pT table write fan-out), align −343 ps, regs −153 ps | `make synth` |
-| Cells, registers, area | | 479,334 cells, 99,651 registers, 84,013 um2 | `make synth` |
+| Slack at 2,500 ps, slow corner, layout estimate after repair | not negative | +30 ps | `make synth` |
+| Worst slack at 2,500 ps, ideal clock, before repair, and total negative slack | not negative | +110 ps (tracking engine M1 search), every unit positive, 0 ps total negative slack | `make synth` |
+| Cells, registers, area | | 512,192 cells, 111,094 registers, 89,084 um2 | `make synth` |
 | Synthesized netlist against the model, 50 random crossings from unknown state | pass | pass, 64 words, 6,752 cycles | `make gl-top` |
 | Control outputs known after reset from unknown state, 2,000 cycles | all known | all known | `make gl-reset` |
 | Decision ring and abort path at four slots | proved | proved unbounded (k-induction) | `make formal` |
