@@ -4,7 +4,6 @@
 # Reads the synthesis reports and tabulates slack per unit
 # ============================================================================
 
-import fnmatch
 import re
 import sys
 from pathlib import Path
@@ -71,7 +70,10 @@ def read_waivers(path):
         pattern, _, reason = line.partition(" ")
         if not reason.strip():
             fail(f"{path.name} line {number}: waiver without a reason")
-        waivers.append({"pattern": pattern, "reason": reason.strip(), "endpoints": []})
+        # Endpoint names are full of brackets, so only * is a wildcard.
+        regex = re.compile(".*".join(re.escape(part) for part in pattern.split("*")))
+        waivers.append({"pattern": pattern, "regex": regex, "reason": reason.strip(),
+                        "endpoints": []})
     return waivers
 
 
@@ -110,7 +112,7 @@ def tabulate(endpoints, waivers):
             continue
         unit["tns"] += slack
         unit["failing"] += 1
-        waiver = next((w for w in waivers if fnmatch.fnmatchcase(end, w["pattern"])), None)
+        waiver = next((w for w in waivers if w["regex"].fullmatch(end)), None)
         if waiver is None:
             open_endpoints.append((slack, start, end))
         else:
