@@ -233,37 +233,34 @@ module vmt_regs
     end
   end
 
-  // selection kept for the access cycle
-  function automatic reg_sel_e page_sel(input int unsigned word);
-    unique case (word)
-      WORD_ID:          return SEL_ID;
-      WORD_CTRL:        return SEL_CTRL;
-      WORD_STATUS:      return SEL_STATUS;
-      WORD_ERR:         return SEL_ERR;
-      WORD_IRQ_EN:      return SEL_IRQ_EN;
-      WORD_HALF:        return SEL_HALF;
-      WORD_FREEZE_MASK: return SEL_FREEZE_MASK;
-      WORD_LANE_ERR0:   return SEL_LANE_ERR0;
-      WORD_LANE_ERR1:   return SEL_LANE_ERR1;
-      WORD_NOT_READY0:  return SEL_NOT_READY0;
-      WORD_NOT_READY1:  return SEL_NOT_READY1;
-      WORD_MODE:        return SEL_MODE;
-      WORD_CAP:         return SEL_CAP;
-      WORD_LATENCY:     return SEL_LATENCY;
-      WORD_THRESHOLD:   return SEL_THRESHOLD;
-      WORD_RESTART_ID:  return SEL_RESTART_ID;
-      WORD_FOI_X:       return SEL_FOI_X;
-      WORD_FOI_Y:       return SEL_FOI_Y;
-      default:          return SEL_NONE;
-    endcase
-  endfunction
 
+  // selection kept for the access cycle
   reg_sel_e addr_sel;
 
   always_comb begin
     addr_sel = SEL_NONE;
     if (|page_word) begin
-      addr_sel = page_sel(int'(paddr[PAGE_IDX_W+1:2]));
+      unique case (int'(paddr[PAGE_IDX_W+1:2]))
+        WORD_ID:          addr_sel = SEL_ID;
+        WORD_CTRL:        addr_sel = SEL_CTRL;
+        WORD_STATUS:      addr_sel = SEL_STATUS;
+        WORD_ERR:         addr_sel = SEL_ERR;
+        WORD_IRQ_EN:      addr_sel = SEL_IRQ_EN;
+        WORD_HALF:        addr_sel = SEL_HALF;
+        WORD_FREEZE_MASK: addr_sel = SEL_FREEZE_MASK;
+        WORD_LANE_ERR0:   addr_sel = SEL_LANE_ERR0;
+        WORD_LANE_ERR1:   addr_sel = SEL_LANE_ERR1;
+        WORD_NOT_READY0:  addr_sel = SEL_NOT_READY0;
+        WORD_NOT_READY1:  addr_sel = SEL_NOT_READY1;
+        WORD_MODE:        addr_sel = SEL_MODE;
+        WORD_CAP:         addr_sel = SEL_CAP;
+        WORD_LATENCY:     addr_sel = SEL_LATENCY;
+        WORD_THRESHOLD:   addr_sel = SEL_THRESHOLD;
+        WORD_RESTART_ID:  addr_sel = SEL_RESTART_ID;
+        WORD_FOI_X:       addr_sel = SEL_FOI_X;
+        WORD_FOI_Y:       addr_sel = SEL_FOI_Y;
+        default:          addr_sel = SEL_NONE;
+      endcase
     end
     if (in_counters) begin
       addr_sel = SEL_COUNTER;
