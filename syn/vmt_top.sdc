@@ -3,25 +3,40 @@
 # Clock and port timing of the processor
 # ============================================================================
 
-# Times in ps, the unit of the standard-cell libraries.
+# Times in ps, the unit of the standard-cell libraries. The same file serves
+# the top and every unit top laid out alone.
 
 # ----------------------------------------------------------------------------
 # Clock
 # ----------------------------------------------------------------------------
-create_clock -name clk -period 2500 [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+create_clock -name clk         -period 2500 [get_ports clk]
+create_clock -name clk_virtual -period 2500
+set_clock_uncertainty -setup 50 [get_clocks {clk clk_virtual}]
+set_clock_uncertainty -hold  20 [get_clocks {clk clk_virtual}]
+
+# Hold is checked against the same clock edge, so the period jitter in the
+# setup figure does not apply to it. The hold figure covers the skew left
+# after the tree is built.
+
+# Port delays are given against the clock of the neighbouring registers. The
+# router aligns this virtual clock with the tree of the unit, because at the
+# top those registers hang on the same tree.
 
 # ----------------------------------------------------------------------------
 # Ports
 # ----------------------------------------------------------------------------
-set data_inputs [get_ports {psel penable pwrite paddr* pwdata* pstrb* pprot* \
-                            sec_valid* sec_data* req_ready* rep_valid* rep_data*}]
+set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
 
-set_input_delay  -max 500 -clock clk $data_inputs
-set_input_delay  -min 50  -clock clk $data_inputs
-set_output_delay -max 500 -clock clk [all_outputs]
-set_output_delay -min 50  -clock clk [all_outputs]
+set_input_delay  -max 500 -clock clk_virtual $data_inputs
+set_input_delay  -min 50  -clock clk_virtual $data_inputs
+set_output_delay -max 500 -clock clk_virtual [all_outputs]
+set_output_delay -min 50  -clock clk_virtual [all_outputs]
+
+# ----------------------------------------------------------------------------
+# Exceptions
+# ----------------------------------------------------------------------------
 
 # The reset is asserted asynchronously and released through the reset
-# synchronizer, so only its synchronized copy is timed.
+# synchronizer, so only its synchronized copy is timed at the top. A unit laid
+# out alone receives that copy on rst_n and is not timed for its release.
 set_false_path -from [get_ports rst_n]
