@@ -1,0 +1,48 @@
+# ============================================================================
+# config.mk
+# Layout settings shared by every unit
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(PNR_TOP)
+export DESIGN_NICKNAME     = $(PNR_UNIT)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE            = $(dir $(DESIGN_CONFIG))vmt_top.sdc
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Memory macros
+# ----------------------------------------------------------------------------
+RAM_SHAPES = 256x32 128x64 256x256 64x256 2048x39
+
+export ADDITIONAL_LEFS  = $(foreach shape,$(RAM_SHAPES),$(PLATFORM_DIR)/lef/fakeram7_$(shape).lef)
+export ADDITIONAL_LIBS  = $(foreach shape,$(RAM_SHAPES),$(PLATFORM_DIR)/lib/NLDM/fakeram7_$(shape).lib)
+export MACRO_PLACE_HALO = 2 2
+
+# The fake macros have no layout, so their cells are left empty in the GDS.
+export GDS_ALLOW_EMPTY  = fake.*
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION  = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+
+# ----------------------------------------------------------------------------
+# Repair
+# ----------------------------------------------------------------------------
+export TNS_END_PERCENT   = 100
+export HOLD_SLACK_MARGIN = 0
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl
