@@ -120,3 +120,22 @@ formal:
 # ============================================================================
 coverage: $(BUILD)/sim/top.f
 	VMT_XINGS=2000 dv/coverage.sh $(BUILD)/sim/top.f
+
+# ============================================================================
+# Layout and equivalence, unit by unit
+# ============================================================================
+include tools/pnr.mk
+
+PNR_UNITS             := regs spy decision track_pool gather align dispatch ident
+PNR_PARAMS_track_pool := ENGINES=2
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
+
+# Units run one after another, so that a single layout holds the cores.
+pnr:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	$(PYTHON) tools/check_pnr.py $(BUILD)/pnr $(PNR_UNITS) || status=1; exit $$status
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	$(call pnr_unit,$*,$(PNR_PARAMS_$*),$(RTL_F),$(SLOW_LIBS),$(BUILD)/pnr/$*)
