@@ -60,6 +60,43 @@ with the same testbenches under Verilator). `make synth` synthesizes the whole
 design at the slow corner and is not part of CI. The tools behind each target
 are listed in tools/README.rst.
 
+## Layout
+
+`make pnr` places and routes the design unit by unit, because the whole
+design holds about 480,000 cells (`make synth`) and a block past 40,000 cells
+must be laid out at a reduced size or in parts. Each unit top is synthesized
+alone, placed and routed from one configuration (syn/config.mk) and one
+constraint file (syn/vmt_top.sdc) at 2,500 ps, timed at the slow (WC) and fast
+(BC) corners, and its routed netlist is proved equal to its RTL. The units run
+one after another, and `make pnr` fails if any of them has negative slack, an
+unrouted net, a DRC violation or a failed proof.
+
+The tracking pool is laid out with two of its eight engines (`ENGINES = 2`),
+which keeps one pT table copy and the arbitration between engines. The
+alignment, identification, dispatch and gathering units are past 40,000 cells
+but have no parameter that reduces them, so they are laid out at full size.
+
+The cell count of each unit after its own synthesis, as laid out, is given
+below (`make pnr`).
+
+| Unit | Parameters | Cells after synthesis |
+|---|---|---|
+| vmt_align | full size | 69,057 |
+| vmt_ident | full size | 187,177 |
+| vmt_dispatch | full size | 67,521 |
+| vmt_gather | full size | 59,205 |
+| vmt_track_pool | ENGINES = 2 | 21,800 |
+| vmt_decision | full size | 24,195 |
+| vmt_regs | full size | 3,657 |
+| vmt_spy | full size | 11,658 |
+
+Port delays are given against a virtual clock that the router aligns with the
+clock tree of the unit, because at the top the registers on the far side of
+each port hang on the same tree. The top level itself, which holds the reset
+synchronizer, the cycle stamp and the wiring between units, is not laid out.
+The reset input of a unit is therefore not timed, since its release comes from
+that synchronizer.
+
 ## Measured results
 
 Every figure below was measured by the make target named beside it. The
