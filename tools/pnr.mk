@@ -26,7 +26,8 @@ define pnr_unit
 	  WORK_HOME=$(CURDIR)/$(5)/flow PNR_TOP=vmt_$(1) PNR_UNIT=$(1) \
 	  PNR_NETLIST=$(CURDIR)/$(5)/eq/synth.v OPENROAD_EXE=$(LAYPNR) \
 	  PRE_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_clocks.tcl \
-	  POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/pnr_wiring.tcl NUM_CORES=$(PNR_CORES) finish > $(5)/flow.log 2>&1 || (tail -20 $(5)/flow.log; exit 1)
+	  POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/pnr_wiring.tcl NUM_CORES=$(PNR_CORES) \
+	  finish > $(5)/flow.log 2>&1 || (tail -20 $(5)/flow.log; exit 1)
 	cp $(5)/flow/results/asap7/$(1)/base/6_final.v $(5)/eq/routed.v
 	sed -e 's|@TOP@|vmt_$(1)|' \
 	  -e "s|@LIBS@|$(foreach l,$(4),'$(l)',)|" -e 's|, *\]|]|' \
