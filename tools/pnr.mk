@@ -8,11 +8,12 @@ PNR_CORES    ?= 4
 PNR_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # ----------------------------------------------------------------------------
-# one unit: $(1) unit, $(2) top parameters, $(3) file list, $(4) libraries,
-# $(5) output folder. The netlists sit one folder below the job file because
-# the equivalence checker refuses inputs in its working folder.
+# synthesis and layout of one unit: $(1) unit, $(2) top parameters,
+# $(3) file list, $(4) libraries, $(5) output folder. The netlists sit one
+# folder below the job file because the equivalence checker refuses inputs in
+# its working folder.
 # ----------------------------------------------------------------------------
-define pnr_unit
+define pnr_layout
 	rm -rf $(5)
 	mkdir -p $(5)/eq
 	$(GATESYN) --top vmt_$(1) $(foreach p,$(2),-G $(p)) $(foreach l,$(4),--lib $(l)) \
@@ -28,10 +29,18 @@ define pnr_unit
 	  PRE_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_clocks.tcl \
 	  POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/pnr_wiring.tcl NUM_CORES=$(PNR_CORES) \
 	  finish > $(5)/flow.log 2>&1 || (tail -20 $(5)/flow.log; exit 1)
-	cp $(5)/flow/results/asap7/$(1)/base/6_final.v $(5)/eq/routed.v
+endef
+
+# ----------------------------------------------------------------------------
+# equivalence of the routed netlist: $(1) unit, $(2) libraries,
+# $(3) output folder
+# ----------------------------------------------------------------------------
+define pnr_equivalence
+	cp $(3)/flow/results/asap7/$(1)/base/6_final.v $(3)/eq/routed.v
 	sed -e 's|@TOP@|vmt_$(1)|' \
-	  -e "s|@LIBS@|$(foreach l,$(4),'$(l)',)|" -e 's|, *\]|]|' \
-	  tools/pnr_eq.yaml > $(5)/eq.yaml
-	cd $(5) && $(EQCHECK) --config eq.yaml > eq.out 2>&1; echo $$? > eq.rc
-	$(PYTHON) tools/check_pnr.py $(dir $(5)) $(1)
+	  -e "s|@LIBS@|$(foreach l,$(2),'$(l)',)|" -e 's|, *\]|]|' \
+	  tools/pnr_eq.yaml > $(3)/eq.yaml
+	rm -f $(3)/eq.rc
+	cd $(3) && $(EQCHECK) --config eq.yaml > eq.out 2>&1; echo $$? > eq.rc
+	$(PYTHON) tools/check_pnr.py $(dir $(3)) $(1)
 endef
