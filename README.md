@@ -62,14 +62,14 @@ are listed in tools/README.rst.
 
 ## Layout
 
-`make pnr` places and routes the design unit by unit, because the whole
-design holds about 480,000 cells (`make synth`) and a block past 40,000 cells
-must be laid out at a reduced size or in parts. Each unit top is synthesized
-alone, placed and routed from one configuration (syn/config.mk) and one
-constraint file (syn/vmt_top.sdc) at 2,500 ps, timed at the slow (WC) and fast
-(BC) corners, and its routed netlist is proved equal to its RTL. The units run
-one after another, and `make pnr` fails if any of them has negative slack, an
-unrouted net, a DRC violation or a failed proof.
+`make pnr` places and routes the design unit by unit, because the whole design
+holds about 480,000 cells (`make synth`) and a block past 40,000 cells must be
+laid out at a reduced size or in parts. Each unit top is synthesized alone,
+placed and routed from one configuration (syn/config.mk) and one constraint
+file (syn/vmt_top.sdc) at 2,500 ps, timed at the slow (WC) and fast (BC)
+corners, and its routed netlist is proved equal to its RTL from reset. The
+units run one after another, and `make pnr` fails if any of them has negative
+slack, an unrouted net, a DRC violation or a failed proof.
 
 The tracking pool is laid out with two of its eight engines (`ENGINES = 2`),
 which keeps one pT table copy and the arbitration between engines. The
@@ -81,13 +81,13 @@ below (`make pnr`).
 
 | Unit | Parameters | Cells after synthesis |
 |---|---|---|
-| vmt_align | full size | 69,057 |
-| vmt_ident | full size | 187,177 |
-| vmt_dispatch | full size | 67,521 |
-| vmt_gather | full size | 59,205 |
-| vmt_track_pool | ENGINES = 2 | 21,800 |
-| vmt_decision | full size | 24,195 |
-| vmt_regs | full size | 3,657 |
+| vmt_align | full size | 77,694 |
+| vmt_ident | full size | 185,988 |
+| vmt_dispatch | full size | 69,603 |
+| vmt_gather | full size | 58,942 |
+| vmt_track_pool | ENGINES = 2 | 27,627 |
+| vmt_decision | full size | 25,905 |
+| vmt_regs | full size | 4,005 |
 | vmt_spy | full size | 11,658 |
 
 Port delays are given against a virtual clock that the router aligns with the
