@@ -150,3 +150,27 @@ gl-top: $(BUILD)/gl/netlist.f
 gl-reset: $(BUILD)/gl/netlist.f dv/gl/vmt_gl_reset_tb.sv
 	$(call gl_sim_run,$(BUILD)/gl/reset,$(BUILD)/gl/netlist.f,dv/gl/vmt_gl_reset_tb.sv,vmt_gl_reset_tb)
 	@grep "^reset check:" $(BUILD)/gl/reset/sim.log
+
+# ============================================================================
+# Layout and equivalence, unit by unit
+# ============================================================================
+include tools/pnr.mk
+
+PNR_UNITS             := regs spy decision track_pool gather align dispatch ident
+PNR_PARAMS_track_pool := ENGINES=2
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-eq-,$(PNR_UNITS))
+
+# Units run one after another, so that a single layout holds the cores.
+pnr:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	$(PYTHON) tools/check_pnr.py $(BUILD)/pnr $(PNR_UNITS) || status=1; exit $$status
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	$(call pnr_layout,$*,$(PNR_PARAMS_$*),$(RTL_F),$(SLOW_LIBS),$(BUILD)/pnr/$*)
+	$(call pnr_equivalence,$*,$(SLOW_LIBS),$(BUILD)/pnr/$*)
+
+# Proves an existing layout again, for example after a change of the job.
+$(addprefix pnr-eq-,$(PNR_UNITS)): pnr-eq-%:
+	$(call pnr_equivalence,$*,$(SLOW_LIBS),$(BUILD)/pnr/$*)
