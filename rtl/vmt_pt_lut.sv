@@ -99,10 +99,13 @@ module vmt_pt_lut
       assign ram_read = copy_valid && (copy_bank == 1'(bank));
       assign ram_addr = ram_write ? write_addr : copy_index[PT_IDX_W-1:2];
 
+      // A lookup takes its entry in the cycle after the read, so the hold
+      // register and its select are kept off the path to the engines.
       vmt_ram_sp #(
           .DEPTH(WORD_DEPTH),
           .WIDTH(WORD_W),
-          .MACRO("256x32")
+          .MACRO("256x32"),
+          .HOLD (1'b0)
       ) u_ram (
           .clk  (clk),
           .rst_n(rst_n),

@@ -4,11 +4,14 @@
 // ============================================================================
 
 // Read data holds until the next read in both forms. A macro drives its output
-// only in the cycle after a read, so a holding register covers the others.
+// only in the cycle after a read, so a holding register covers the others. A
+// user that takes the data only in that cycle can leave the register out
+// (HOLD = 0).
 module vmt_ram_sp #(
     parameter  int unsigned DEPTH  = 256,
     parameter  int unsigned WIDTH  = 32,
     parameter  string       MACRO  = "256x32",
+    parameter  bit          HOLD   = 1'b1,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -128,24 +131,33 @@ module vmt_ram_sp #(
     /* verilator lint_off UNUSEDSIGNAL */
     logic [COLS*MACRO_WIDTH-1:0] macro_rdata;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [           WIDTH-1:0] hold_q;
-    logic                        read_q;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        read_q <= 1'b0;
-      end else begin
-        read_q <= en && !we;
+    if (HOLD) begin : g_hold
+      logic [WIDTH-1:0] hold_q;
+      logic             read_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_q <= 1'b0;
+        end else begin
+          read_q <= en && !we;
+        end
       end
-    end
 
-    always_ff @(posedge clk) begin
-      if (read_q) begin
-        hold_q <= WIDTH'(macro_rdata);
+      always_ff @(posedge clk) begin
+        if (read_q) begin
+          hold_q <= WIDTH'(macro_rdata);
+        end
       end
-    end
 
-    assign rdata = read_q ? WIDTH'(macro_rdata) : hold_q;
+      assign rdata = read_q ? WIDTH'(macro_rdata) : hold_q;
+
+    end else begin : g_direct
+
+      // read data is valid only in the cycle after a read
+      assign rdata = WIDTH'(macro_rdata);
+
+    end
 
     if (ROWS > 1) begin : g_row_mux
       logic [ROW_W-1:0] row_sel_q;
