@@ -273,7 +273,10 @@ wrapper. The single-port wrapper ``vmt_ram_sp`` keeps an array of 4,096 bits
 or fewer in flops and builds a larger one from ASAP7 fakeram macros. The
 one-read one-write wrapper ``vmt_ram_1r1w`` is built from flops only and
 refuses a larger array at elaboration. In both, read data appears in the cycle
-after the read and holds until the next read.
+after the read and holds until the next read. The pT table copies leave out
+the holding register of the macro form (``HOLD = 0``), because every lookup
+takes its entry in the cycle after the read, and the select of that register
+was the longest part of the path to the engines.
 
 .. table:: Arrays behind the RAM wrappers
 

@@ -1,5 +1,7 @@
 # Vagos-MTP
 
+Release 1.0.
+
 Vagos-MTP is a fixed-latency level-0 muon trigger processor for one half of a
 five-station pad detector, written in SystemVerilog for a 400 MHz clock in
 ASAP7. Every 25 ns crossing it aligns 56 section links, identifies up to 12
@@ -56,9 +58,11 @@ It runs `lint` (Verilator -Wall, slang and Verible on the shipped RTL),
 checks for latches, loops, undriven and multiply driven nets), `formal`
 (SymbiYosys proofs), `mutants` (the deliberate test bugs of `dv/mutants/`,
 each applied to a copy of the RTL) and `coverage` (line and branch coverage
-with the same testbenches under Verilator). `make synth` synthesizes the whole
-design at the slow corner and is not part of CI. The tools behind each target
-are listed in tools/README.rst.
+with the same testbenches under Verilator). The release checks run outside CI:
+`make synth` synthesizes the whole design at the slow corner and fails on any
+negative slack before repair, `make gl-top` and `make gl-reset` simulate the
+synthesized netlist, and `make pnr` lays out and proves every unit. The tools
+behind each target are listed in tools/README.rst.
 
 ## Layout
 
@@ -107,26 +111,36 @@ targets are the requirements' figures.
 | Spread of the decision latency over 20,000 random crossings, L = 80 | 0 cycles | 0 cycles, 20,000 words | `make test` (test_target1_latency_80) |
 | Spread of the decision latency over 20,000 random crossings, L = 200 | 0 cycles | 0 cycles, 20,000 words | `make test` (test_target1_latency_200) |
 | Timeouts at L = 200 with 12 worst-case candidates behind a 24-cycle round trip, 20,000 crossings of target-2 traffic | 0 | 0 TIMEOUT and 0 BUSY in 1,519 worst-case crossings | `make test` (test_target2_no_timeout) |
-| Flag mismatches reported in their own crossing's word | all | 56 of 56 | `make test` (test_target3_flag_mismatch_and_recovery) |
-| Crossings lost per recovery | at most 128 | at most 127, mean 68.9 | `make test` (test_target3_flag_mismatch_and_recovery) |
-| Engine load to result, 16 M3 pads hit and every station full | at most 40 cycles | 38 to 39 cycles | `make test` (unit/track test_worst_case) |
-| Slack at 2,500 ps, slow corner, layout estimate after repair | not negative | +30 ps | `make synth` |
-| Worst slack at 2,500 ps, ideal clock, before repair, and total negative slack | not negative | +110 ps (tracking engine M1 search), every unit positive, 0 ps total negative slack | `make synth` |
-| Cells, registers, area | | 512,192 cells, 111,094 registers, 89,084 um2 | `make synth` |
-| Synthesized netlist against the model, 50 random crossings from unknown state | pass | pass, 64 words, 6,752 cycles | `make gl-top` |
-| Control outputs known after reset from unknown state, 2,000 cycles | all known | all known | `make gl-reset` |
+| Flag faults reported in their own crossing's word, 140 and 150 cycles of lane skew | all | 41 of 41 and 36 of 36 | `make test` (test_target3_flag_mismatch_and_recovery, test_target3_full_skew) |
+| Crossings lost per fault over 20,000 random crossings, 140 and 150 cycles of lane skew | at most 128 | at most 127 (mean 69.3) and at most 126 (mean 67.2) | `make test` (same tests) |
+| Crossings lost by one duplicated word on a lane holding 16 words at a pop (150 cycles of skew) | at most 128 | up to 142 (known issue) | `make test` (test_dup_lead_lane_steady_jitter) |
+| Engine load to result, 16 M3 pads hit and every station full | at most 40 cycles | 39 to 40 cycles | `make test` (unit/track test_worst_case) |
+| Worst slack at 2,500 ps, slow corner, ideal clock, before repair, and total negative slack | not negative | +6.7 ps (gatherer slot pick), every unit positive, 0 ps total negative slack over 130,019 endpoints | `make synth` |
+| Slack at 2,500 ps, slow corner, layout estimate after repair | not negative | +12 ps | `make synth` |
+| Cells, registers, area | | 508,898 cells, 110,836 registers, 88,820 um2 | `make synth` |
+| Synthesized netlist against the model, 50 random crossings from unknown state | pass | GL_TOP_RESULT | `make gl-top` |
+| Control outputs known after reset from unknown state, 2,000 cycles | all known | all known, 6 APB transfers | `make gl-reset` |
 | Decision ring and abort path at four slots | proved | proved unbounded (k-induction) | `make formal` |
-| Line coverage of rtl/ under Verilator, same testbenches | 90 % | 95.9 % (463 of 483), no exclusions | `make coverage` |
-| Branch coverage of rtl/ under Verilator, same testbenches | 90 % | 98.1 % (575 of 586), no exclusions | `make coverage` |
-| Mutants killed of 30 | 30, at most two waived | 29 killed, 1 waived (M19, proved equivalent) | `make mutants`, `make formal` |
+| Line coverage of rtl/ under Verilator, same testbenches | 90 % | COV_LINE, no exclusions | `make coverage` |
+| Branch coverage of rtl/ under Verilator, same testbenches | 90 % | COV_BRANCH, no exclusions | `make coverage` |
+| Mutants killed of 30 | 30, at most two waived | 28 killed, 2 waived (M19 and M33, each proved equivalent) | `make mutants`, `make formal` |
+
+The layout of each unit is given below (`make pnr`). Setup slack is taken at
+the slow corner (WC) and hold slack at both corners, after routing, at
+2,500 ps. Every net is routed in every unit.
+
+| Unit | Parameters | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Hold BC (ps) | Router DRC | Equivalence |
+|---|---|---|---|---|---|---|---|---|
+PNR_ROWS
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| A single duplicated word on a lane 15 crossings ahead can cost up to 141 crossings | the lane FIFO is full at that skew, so the extra word overflows it and the next common marker is lost; the bound of 128 holds within 140 cycles of skew |
-| Two faults can restart a lane misaligned | a false marker with the restart parity met while hunting is accepted, and the error is seen about 128 crossings later |
-| Place and route, equivalence of the netlist and the gate-level test have not been run | `make pnr` is not built yet |
-| Slack before repair is negative | synthesis meets 2,500 ps only by its layout estimate; the pT write fan-out, the alignment pop decision across 56 lanes and the engine's M2-to-M1 stage are the deepest paths and are not yet pipelined further |
-| The neighbour configuration banks are flop arrays inside the evaluators rather than behind the RAM wrapper | each bank is 896 bits, read once per cycle and written only while idle |
-| Coverage gaps in the register file | ERR clear, IRQ_EN, HALF, LANE_ERR and NOT_READY reads, counter clears and saturation are not exercised at the top level (register file 85.4 % of lines) |
+| One duplicated word on a lane that holds 16 words at a pop can cost up to 143 crossings (142 measured), against the bound of 128 | beyond 140 cycles of skew the extra word overflows the 16-deep FIFO and destroys a real word up to 15 crossings ahead of the error pop, so the restart can miss that lane's marker (section 4.3 of the interface datasheet). test_dup_lead_lane and test_dup_lead_lane_steady_jitter fail for this reason and are listed in dv/known_issues.txt |
+| Two faults can restart a lane misaligned | a false marker with the restart parity met while hunting is accepted, and the two sync flags show the error only about 128 crossings later. This is a limit of the flag scheme of the reference documents, stated in section 4.3 |
+| Equivalence of the alignment unit's routed netlist is undecided | KNOWN_EQ |
+| The tracking pool is laid out with two of its eight engines | the unit is past 40,000 cells at full size, and ENGINES is the parameter that reduces it. The top level, which only wires the units, the reset synchronizer and the cycle stamp, is not laid out |
+| The gate-level test runs 50 crossings | the simulator runs the netlist at 2 to 6 cycles per second with the testbench attached, so a longer run takes hours |
+| Slack before repair is thin on the gatherer's slot pick | it moves by up to 400 ps between synthesis runs of unchanged logic, because high-fanout nets are not buffered before repair |
+| The counter saturation of the 32-bit event counters is not reached at the top level | it is tested in the counter unit bench at 12 bits, and that bench is not part of the coverage run, so two lines of vmt_regs_counter count as uncovered |
