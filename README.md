@@ -125,6 +125,7 @@ targets are the requirements' figures.
 | A single duplicated word on a lane 15 crossings ahead can cost up to 141 crossings | the lane FIFO is full at that skew, so the extra word overflows it and the next common marker is lost; the bound of 128 holds within 140 cycles of skew |
 | Two faults can restart a lane misaligned | a false marker with the restart parity met while hunting is accepted, and the error is seen about 128 crossings later |
 | Place and route, equivalence of the netlist and the gate-level test have not been run | `make pnr` is not built yet |
+| The routed alignment netlist is not proved equal to its RTL (`make pnr`) | the equivalence checker ends undecided, with and without the reset named (2,833 s budget used); synthesis drops the top bit of the restart wait counter and merges status bits, and no relation between the registers was found |
 | Slack before repair is negative | synthesis meets 2,500 ps only by its layout estimate; the pT write fan-out, the alignment pop decision across 56 lanes and the engine's M2-to-M1 stage are the deepest paths and are not yet pipelined further |
 | The neighbour configuration banks are flop arrays inside the evaluators rather than behind the RAM wrapper | each bank is 896 bits, read once per cycle and written only while idle |
 | Coverage gaps in the register file | ERR clear, IRQ_EN, HALF, LANE_ERR and NOT_READY reads, counter clears and saturation are not exercised at the top level (register file 85.4 % of lines) |
