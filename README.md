@@ -139,7 +139,7 @@ PNR_ROWS
 |---|---|
 | One duplicated word on a lane that holds 16 words at a pop can cost up to 143 crossings (142 measured), against the bound of 128 | beyond 140 cycles of skew the extra word overflows the 16-deep FIFO and destroys a real word up to 15 crossings ahead of the error pop, so the restart can miss that lane's marker (section 4.3 of the interface datasheet). test_dup_lead_lane and test_dup_lead_lane_steady_jitter fail for this reason and are listed in dv/known_issues.txt |
 | Two faults can restart a lane misaligned | a false marker with the restart parity met while hunting is accepted, and the two sync flags show the error only about 128 crossings later. This is a limit of the flag scheme of the reference documents, stated in section 4.3 |
-| Equivalence of the alignment unit's routed netlist is undecided | KNOWN_EQ |
+| The routed alignment netlist is not proved equal to its RTL, so `make pnr` exits 1 | the equivalence checker ends undecided (exit 2) after two attempts, the second with the reset named and its 2,833 s budget used. Synthesis drops the top bit of the restart wait counter and merges status bits, and the checker found no relation between the registers. The other seven units are proved |
 | The tracking pool is laid out with two of its eight engines | the unit is past 40,000 cells at full size, and ENGINES is the parameter that reduces it. The top level, which only wires the units, the reset synchronizer and the cycle stamp, is not laid out |
 | The gate-level test runs 50 crossings | the simulator runs the netlist at 2 to 6 cycles per second with the testbench attached, so a longer run takes hours |
 | Slack before repair is thin on the gatherer's slot pick | it moves by up to 400 ps between synthesis runs of unchanged logic, because high-fanout nets are not buffered before repair |
