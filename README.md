@@ -1,6 +1,6 @@
 # Vagos-MTP
 
-Release 1.0.
+Release 1.0. Its sign-off misses are listed under Known issues.
 
 Vagos-MTP is a fixed-latency level-0 muon trigger processor for one half of a
 five-station pad detector, written in SystemVerilog for a 400 MHz clock in
@@ -34,6 +34,8 @@ exactly L cycles after the crossing was aligned.
 - Eight tracking engines with a shared, double-banked pT table.
 - Decision ring of 128 crossings that sends every word exactly at t + L.
 - APB4 register file with shadowed run-time modes, spy and pattern injection.
+- Pipelined for 2,500 ps at the slow corner, with every output port driven
+  from a flop.
 
 ## Documents
 
@@ -67,7 +69,7 @@ behind each target are listed in tools/README.rst.
 ## Layout
 
 `make pnr` places and routes the design unit by unit, because the whole design
-holds about 480,000 cells (`make synth`) and a block past 40,000 cells must be
+holds about 510,000 cells (`make synth`) and a block past 40,000 cells must be
 laid out at a reduced size or in parts. Each unit top is synthesized alone,
 placed and routed from one configuration (syn/config.mk) and one constraint
 file (syn/vmt_top.sdc) at 2,500 ps, timed at the slow (WC) and fast (BC)
@@ -131,7 +133,18 @@ the slow corner (WC) and hold slack at both corners, after routing, at
 
 | Unit | Parameters | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Hold BC (ps) | Router DRC | Equivalence |
 |---|---|---|---|---|---|---|---|---|
-PNR_ROWS
+| vmt_regs | full size | 5,001 | 793 | +1,361.6 | +31.9 | +19.7 | 0 | proved |
+| vmt_spy | full size | 19,431 | 8,686 | +1,114.3 | +29.2 | +16.8 | 0 | proved |
+| vmt_decision | full size | 29,208 | 4,438 | +1,035.8 | +33.4 | +14.7 | 0 | proved |
+| vmt_track_pool | ENGINES = 2 | 30,504 | 6,837 | +1,191.4 | +27.5 | +7.2 | 0 | proved |
+| vmt_gather | full size | 67,759 | 9,614 | +759.1 | +32.3 | +13.8 | 0 | proved |
+| vmt_align | full size | 97,816 | 12,839 | +736.2 | +27.5 | +10.7 | 0 | undecided (known issue) |
+| vmt_dispatch | full size | 79,287 | 15,057 | +1,161.9 | +20.8 | +16.0 | 0 | proved |
+| vmt_ident | full size | 220,394 | 30,212 | +1,186.1 | +17.3 | +11.2 | 0 | proved |
+
+Cells are counted after layout, without fill and tap cells. The register file
+and the tracking pool were laid out again after their last RTL change. The
+RTL of the other six units has not changed since their layout.
 
 ## Known issues
 
