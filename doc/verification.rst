@@ -558,7 +558,7 @@ write with partial strobes, an unmapped read, IRQ_EN and CTRL.ENABLE writes)
 must each complete within eight wait states with the PSLVERR of section 10.6.
 The links stay idle because the tables are not written.
 
-The figures below were measured on the merged RTL.
+The figures below were measured by the two targets.
 
 .. table:: Gate-level results
 
