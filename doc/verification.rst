@@ -522,15 +522,32 @@ under Verilator with line coverage and assertions on, the target module with
    ======  =======  ======  ========
    Metric  Covered  Points  Coverage
    ======  =======  ======  ========
-   line    463      483     95.9 %
-   branch  575      586     98.1 %
+   line    488      494     98.8 %
+   branch  645      650     99.2 %
    ======  =======  ======  ========
 
-Three of the uncovered points cannot be reached by construction: the default
-arm of the dispatcher's three-state machine, the spy's error arm for a word
-index that the register file never forwards, and one arm of a geometry select
-that is called only with constant arguments. The others are test gaps,
-mostly register reads and counter clears.
+The uncovered lines lie in the units listed below, as read from the
+annotated sources in ``build/coverage/annotated``.
+
+.. table:: Uncovered lines
+
+   ==================  =====  ====================================================
+   File                Lines  Reason
+   ==================  =====  ====================================================
+   vmt_dispatch.sv     1      the default arm of the state machine, which cannot
+                              be reached, and a direct count word taken while the
+                              previous one is still held, which no test provokes
+   vmt_regs.sv         1      the default arm of the control page decode, which
+                              cannot be reached because only mapped words are
+                              decoded
+   vmt_spy.sv          1      the error arm for a word index that the register
+                              file never forwards
+   vmt_regs_counter    2      saturation of the 32-bit counters, which a
+                              top-level run cannot reach; the counter bench
+                              covers it at 12 bits outside this run
+   vmt_align.sv        1      ENABLE cleared while the unit waits for a restart,
+                              which no test does
+   ==================  =====  ====================================================
 
 9 Gate-level runs
 =================
