@@ -543,7 +543,7 @@ annotated sources in ``build/coverage/annotated``.
    vmt_spy.sv          1      the error arm for a word index that the register
                               file never forwards
    vmt_regs_counter    2      saturation of the 32-bit counters, which a
-                              top-level run cannot reach; the counter bench
+                              top-level run cannot reach, and the counter bench
                               covers it at 12 bits outside this run
    vmt_align.sv        1      ENABLE cleared while the unit waits for a restart,
                               which no test does
