@@ -120,7 +120,7 @@ targets are the requirements' figures.
 | Worst slack at 2,500 ps, slow corner, ideal clock, before repair, and total negative slack | not negative | +6.7 ps (gatherer slot pick), every unit positive, 0 ps total negative slack over 130,019 endpoints | `make synth` |
 | Slack at 2,500 ps, slow corner, layout estimate after repair | not negative | +12 ps | `make synth` |
 | Cells, registers, area | | 508,898 cells, 110,836 registers, 88,820 um2 | `make synth` |
-| Synthesized netlist against the model, 50 random crossings from unknown state | pass | GL_TOP_RESULT | `make gl-top` |
+| Synthesized netlist against the model, 50 random crossings from unknown state | pass | pass, 64 words, 6,752 cycles | `make gl-top` |
 | Control outputs known after reset from unknown state, 2,000 cycles | all known | all known, 6 APB transfers | `make gl-reset` |
 | Decision ring and abort path at four slots | proved | proved unbounded (k-induction) | `make formal` |
 | Line coverage of rtl/ under Verilator, same testbenches | 90 % | 98.8 % (488 of 494), no exclusions | `make coverage` |
