@@ -4,21 +4,26 @@
 # Draws RTL lines for mutants and appends them to the table
 # ============================================================================
 # usage: draw.sh COUNT [SEED [CONTROL]]   (CONTROL rows from control lines,
-# half of COUNT by default)
+# half of COUNT by default). BLOCK=cal draws for the calorimeter trigger.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 count=${1:-30}
 seed=${2:-vagos}
 control=${3:-$((count / 2))}
-table=dv/mutants/mutants.tsv
-removed=dv/mutants/removed.txt
+block=${BLOCK:-muon}
+case $block in
+  muon) file_list=rtl/vmt_top.f; table=dv/mutants/mutants.tsv; prefix=M ;;
+  cal) file_list=rtl/cal/vmt_cal_top.f; table=dv/cal/mutants/mutants.tsv; prefix=C ;;
+  *) echo "unknown block $block"; exit 1 ;;
+esac
+removed=$(dirname "$table")/removed.txt
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
 # unit files only: no package, top, wrappers or synchronizer
-units=$(grep -E '^rtl/vmt_' rtl/vmt_top.f \
-  | grep -Ev 'vmt_(pkg|top|ram_sp|reset_sync)\.sv$')
+units=$(grep -E '^rtl/(cal/)?vmt_' "$file_list" \
+  | grep -Ev 'vmt_(cal_)?(pkg|top|ram_sp|reset_sync)\.sv$')
 
 # lines that one operator of the fixed list applies to
 operators='==|!=|&&|\|\||[^<]<[^<=]|[^>]>[^>=]| \+ | - |1'"'"'b[01]|!\w'
@@ -34,6 +39,7 @@ grep -E 'if \(|case|valid|ready|state|_en\b|enable|&&|\|\|' "$work/all" > "$work
 grep -vE 'if \(|case|valid|ready|state|_en\b|enable|&&|\|\|' "$work/all" > "$work/data" || true
 
 # skip lines already in the table
+mkdir -p "$(dirname "$table")"
 if [[ -f $table ]]; then
   grep -v '^#' "$table" | cut -f3,4 | tail -n +2 | tr '\t' ':' > "$work/used"
 else
@@ -56,7 +62,7 @@ shuf -n "$((count - control))" --random-source=<(yes "$seed") "$work/data.free" 
   | sed 's/^/data:/' >> "$work/pick"
 
 # ids are never reused, also those of rows that left the table
-last=$(cat "$table" "$removed" 2>/dev/null | grep -oE '^M[0-9]+' | tr -d M | sort -n | tail -1)
+last=$(cat "$table" "$removed" 2>/dev/null | grep -oE "^$prefix[0-9]+" | tr -d "$prefix" | sort -n | tail -1)
 next=$((10#${last:-0} + 1))
-python3 dv/mutants/operator.py "$work/pick" "$next" >> "$table"
+python3 dv/mutants/operator.py "$work/pick" "$next" "$prefix" >> "$table"
 echo "table: $(($(grep -vc '^#' "$table") - 1)) rows"

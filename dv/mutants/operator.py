@@ -35,6 +35,29 @@ TESTS = {
 }
 
 
+# calorimeter trigger, by file stem after vmt_cal_
+CAL_TESTS = {
+    "align": "cal/unit/align",
+    "lane_fifo": "cal/unit/align",
+    "grid": "cal/top/test_cal_random",
+    "egamma": "cal/unit/egamma",
+    "jet": "cal/unit/jet",
+    "sort": "cal/unit/sort",
+    "sums": "cal/top/test_cal_random",
+    "frame": "cal/top/test_cal_random",
+    "regs": "cal/top/test_cal_regs",
+    "spy": "cal/top/test_cal_spy",
+}
+
+
+def cal_unit_of(path):
+    name = path.split("/")[-1].removeprefix("vmt_cal_").removesuffix(".sv")
+    for unit in CAL_TESTS:
+        if name.startswith(unit):
+            return unit
+    return name
+
+
 def unit_of(path):
     name = path.split("/")[-1].removeprefix("vmt_").removesuffix(".sv")
     for unit in ("align", "ident", "dispatch", "gather", "track", "pt_lut", "decision", "regs", "spy", "lane_fifo"):
@@ -45,6 +68,7 @@ def unit_of(path):
 
 def main():
     picks, next_id = sys.argv[1], int(sys.argv[2])
+    prefix = sys.argv[3] if len(sys.argv) > 3 else "M"
     for entry in open(picks).read().splitlines():
         klass, path, number, text = entry.split(":", 3)
         for pattern, replacement in OPERATORS:
@@ -53,9 +77,13 @@ def main():
                 break
         else:
             continue
-        unit = unit_of(path)
-        test = TESTS[unit]
-        print(f"M{next_id:02d}\t{unit}\t{path}\t{number}\t{klass}\t{text.strip()}\t{new.strip()}\t{test}")
+        if prefix == "C":
+            unit = cal_unit_of(path)
+            test = CAL_TESTS[unit]
+        else:
+            unit = unit_of(path)
+            test = TESTS[unit]
+        print(f"{prefix}{next_id:02d}\t{unit}\t{path}\t{number}\t{klass}\t{text.strip()}\t{new.strip()}\t{test}")
         next_id += 1
 
 

@@ -16,9 +16,9 @@ TABLE = ROOT / "dv/mutants/mutants.tsv"
 TIMEOUT_S = 1200
 
 
-def load(units, ids):
+def load(table, units, ids):
     rows = []
-    lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
+    lines = [line for line in table.read_text().splitlines() if not line.startswith("#")]
     header = lines[0].split("\t")
     for line in lines[1:]:
         row = dict(zip(header, line.split("\t")))
@@ -64,17 +64,20 @@ def main():
     parser.add_argument("--units", nargs="*", default=[])
     parser.add_argument("--ids", nargs="*", default=[])
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--table", default=str(TABLE.relative_to(ROOT)))
     args = parser.parse_args()
-    build = ROOT / "build/mutants"
+    table = ROOT / args.table
+    build = ROOT / "build" / ("mutants" if table == TABLE else "cal/mutants")
     build.mkdir(parents=True, exist_ok=True)
-    rows = load(args.units, args.ids)
+    rows = load(table, args.units, args.ids)
     if not rows:
         print("no mutants selected")
         return 1
     with ThreadPoolExecutor(args.jobs) as pool:
         outcomes = list(pool.map(lambda row: run_one(row, build), rows))
-    waived = {line.split()[0] for line in (ROOT / "dv/mutants/waived.txt").read_text().splitlines()
-              if line and not line.startswith("#")} if (ROOT / "dv/mutants/waived.txt").exists() else set()
+    waived_file = table.parent / "waived.txt"
+    waived = {line.split()[0] for line in waived_file.read_text().splitlines()
+              if line and not line.startswith("#")} if waived_file.exists() else set()
     bad = 0
     for row, outcome in outcomes:
         note = ""
