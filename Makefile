@@ -9,7 +9,7 @@ BUILD      := build
 TOP        := vmt_top
 RTL_F      := rtl/vmt_top.f
 MACROS     := $(sort $(wildcard dv/macros/*.sv))
-CHECKERS   := $(sort $(wildcard dv/checkers/*.sv))
+CHECKERS   := $(sort $(filter-out dv/checkers/vmt_cal_%,$(wildcard dv/checkers/*.sv)))
 RTL_SRCS   := $(shell cat $(RTL_F))
 SEED       ?= 1
 ROOT       := $(CURDIR)
@@ -19,7 +19,7 @@ PYPATH     := $(ROOT)/dv/model:$(ROOT)/dv/tb:$(ROOT)/dv/unit
 
 all: ci
 
-ci: lint test elab formal mutants coverage
+ci: lint test elab formal mutants coverage cal-ci
 
 # ============================================================================
 # Lint
@@ -174,3 +174,57 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 # Proves an existing layout again, for example after a change of the job.
 $(addprefix pnr-eq-,$(PNR_UNITS)): pnr-eq-%:
 	$(call pnr_equivalence,$*,$(SLOW_LIBS),$(BUILD)/pnr/$*)
+
+# ============================================================================
+# Calorimeter trigger
+# ============================================================================
+CAL_TOP      := vmt_cal_top
+CAL_RTL_F    := rtl/cal/vmt_cal_top.f
+CAL_RTL_SRCS := $(shell cat $(CAL_RTL_F))
+CAL_CHECKERS := $(sort $(wildcard dv/checkers/vmt_cal_*.sv))
+CAL_PYPATH   := $(ROOT)/dv/cal/model:$(ROOT)/dv/cal/tb
+CAL_KNOWN    := dv/cal/known_issues.txt
+CAL_UNITS    := $(sort $(notdir $(wildcard dv/cal/unit/*)))
+CAL_TESTS    := $(basename $(notdir $(sort $(wildcard dv/cal/tb/test_cal_*.py))))
+CAL_RESULTS  := $(foreach u,$(CAL_UNITS),$(BUILD)/cal/unit/$(u)/results.xml) \
+                $(foreach t,$(CAL_TESTS),$(BUILD)/cal/top/$(t)/results.xml)
+
+.PHONY: cal-ci cal-lint cal-test cal-test-model cal-elab cal-synth cal-mutants
+
+cal-ci: cal-lint cal-test cal-elab
+
+cal-lint: $(BUILD)/cal/lint/done
+
+$(BUILD)/cal/lint/done: $(CAL_RTL_SRCS) $(MACROS) $(CAL_CHECKERS)
+	@mkdir -p $(dir $@)
+	for f in $(filter rtl/cal/%,$(CAL_RTL_SRCS)) $(CAL_CHECKERS); do \
+	  verible-verilog-format --verify $$f || exit 1; done
+	verilator --lint-only -Wall --top-module $(CAL_TOP) $(CAL_RTL_SRCS) $(MACROS)
+	slang --quiet --top $(CAL_TOP) $(CAL_RTL_SRCS) $(MACROS)
+	verilator --lint-only -Wall --top-module $(CAL_TOP) $(CAL_RTL_SRCS) $(MACROS) $(CAL_CHECKERS)
+	slang --quiet --top $(CAL_TOP) $(CAL_RTL_SRCS) $(MACROS) $(CAL_CHECKERS)
+	@touch $@
+
+cal-elab:
+	$(call gatesyn_elab,$(CAL_TOP),$(CAL_RTL_F),$(MACROS))
+
+cal-test-model:
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/cal/model
+
+cal-test: cal-test-model $(CAL_RESULTS)
+	$(PYTHON) dv/check_results.py --known $(CAL_KNOWN) $(CAL_RESULTS)
+
+$(BUILD)/cal/sim/top.f: $(CAL_RTL_F) $(CAL_RTL_SRCS) $(MACROS) $(CAL_CHECKERS)
+	@mkdir -p $(dir $@)
+	cat $(CAL_RTL_F) > $@
+	for f in $(MACROS) $(CAL_CHECKERS); do echo $$f >> $@; done
+
+$(BUILD)/cal/unit/%/results.xml: dv/cal/unit/%/files.f dv/cal/unit/%/test_%.py $(CAL_RTL_SRCS) $(CAL_CHECKERS)
+	$(call cocotb_run,$(BUILD)/cal/unit/$*,dv/cal/unit/$*/files.f,vmt_cal_$*,test_$*,$(ROOT)/dv/cal/unit/$*:$(CAL_PYPATH),$(SEED))
+
+$(BUILD)/cal/top/%/results.xml: dv/cal/tb/%.py $(BUILD)/cal/sim/top.f $(wildcard dv/cal/tb/*.py) $(wildcard dv/cal/model/*.py)
+	$(call cocotb_run,$(BUILD)/cal/top/$*,$(BUILD)/cal/sim/top.f,$(CAL_TOP),$*,$(CAL_PYPATH),$(SEED))
+
+cal-synth:
+	@mkdir -p $(BUILD)/cal/synth
+	$(call synth_run,$(CAL_TOP),$(CAL_RTL_F),syn/vmt_cal_top.sdc,$(BUILD)/cal/synth,$(SLOW_LIBS),$(PERIOD_PS),syn/cal_slack_waivers.txt)
