@@ -77,9 +77,9 @@ def read_waivers(path):
     return waivers
 
 
-def unit_of(pin):
+def unit_of(pin, units):
     first = pin.split(".", 1)[0]
-    return first if first in UNITS else "top"
+    return first if first in units else "top"
 
 
 def read_endpoints(path):
@@ -101,11 +101,11 @@ def read_endpoints(path):
 # ----------------------------------------------------------------------------
 # Slack per unit
 # ----------------------------------------------------------------------------
-def tabulate(endpoints, waivers):
-    units = {unit: {"worst": None, "tns": 0.0, "failing": 0, "waived": 0} for unit in UNITS}
+def tabulate(endpoints, waivers, names):
+    units = {unit: {"worst": None, "tns": 0.0, "failing": 0, "waived": 0} for unit in names}
     open_endpoints = []
     for end, slack, start in endpoints:
-        unit = units[unit_of(end)]
+        unit = units[unit_of(end, names)]
         if unit["worst"] is None or slack < unit["worst"][0]:
             unit["worst"] = (slack, start, end)
         if slack >= 0:
@@ -128,10 +128,11 @@ def main():
     out_dir = Path(sys.argv[1])
     period = int(sys.argv[2])
     waivers = read_waivers(Path(sys.argv[3])) if len(sys.argv) > 3 else []
+    names = tuple(sys.argv[4].split(",")) + ("top",) if len(sys.argv) > 4 else UNITS
     results = read_results(out_dir / "results.rpt")
     endpoints = read_endpoints(out_dir / "endpoints.rpt")
     estimate = read_estimate(out_dir / "synth.log", period)
-    units, open_endpoints = tabulate(endpoints, waivers)
+    units, open_endpoints = tabulate(endpoints, waivers, names)
 
     # endpoint list against the totals
     worst = min(slack for _, slack, _ in endpoints)
@@ -156,7 +157,7 @@ def main():
         "",
         "unit          worst slack (ps)     TNS (ps)  failing  waived  worst path",
     ]
-    for name in UNITS:
+    for name in names:
         unit = units[name]
         slack, start, end = unit["worst"]
         lines.append(f"{name:<13} {slack:>16.1f} {unit['tns']:>12.1f} {unit['failing']:>8} "

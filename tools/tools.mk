@@ -38,13 +38,14 @@ endef
 
 # ----------------------------------------------------------------------------
 # synthesis at the slow corner: $(1) top, $(2) file list, $(3) sdc,
-# $(4) output folder, $(5) libraries, $(6) period in ps, $(7) slack waivers
+# $(4) output folder, $(5) libraries, $(6) period in ps, $(7) slack waivers,
+# $(8) unit instances, comma-separated (the processor's when empty)
 # ----------------------------------------------------------------------------
 define synth_run
 	@mkdir -p $(4)
 	$(GATESYN) tools/synth.tcl $(1) $(2) $(3) $(4) $(5) > $(4)/synth.log 2>&1 \
 	  || (tail -30 $(4)/synth.log; exit 1)
-	$(PYTHON) tools/check_synth.py $(4) $(6) $(7)
+	$(PYTHON) tools/check_synth.py $(4) $(6) $(7) $(8)
 endef
 
 # ----------------------------------------------------------------------------
