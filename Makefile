@@ -225,6 +225,8 @@ $(BUILD)/cal/unit/%/results.xml: dv/cal/unit/%/files.f dv/cal/unit/%/test_%.py $
 $(BUILD)/cal/top/%/results.xml: dv/cal/tb/%.py $(BUILD)/cal/sim/top.f $(wildcard dv/cal/tb/*.py) $(wildcard dv/cal/model/*.py)
 	$(call cocotb_run,$(BUILD)/cal/top/$*,$(BUILD)/cal/sim/top.f,$(CAL_TOP),$*,$(CAL_PYPATH),$(SEED))
 
+CAL_SYNTH_UNITS := u_align,u_grid,u_egamma,u_jet,u_eg_sort,u_jet_sort,u_sums,u_frame,u_regs,u_spy
+
 cal-synth:
 	@mkdir -p $(BUILD)/cal/synth
-	$(call synth_run,$(CAL_TOP),$(CAL_RTL_F),syn/vmt_cal_top.sdc,$(BUILD)/cal/synth,$(SLOW_LIBS),$(PERIOD_PS),syn/cal_slack_waivers.txt)
+	$(call synth_run,$(CAL_TOP),$(CAL_RTL_F),syn/vmt_cal_top.sdc,$(BUILD)/cal/synth,$(SLOW_LIBS),$(PERIOD_PS),syn/cal_slack_waivers.txt,$(CAL_SYNTH_UNITS))
