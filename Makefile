@@ -189,7 +189,7 @@ CAL_TESTS    := $(basename $(notdir $(sort $(wildcard dv/cal/tb/test_cal_*.py)))
 CAL_RESULTS  := $(foreach u,$(CAL_UNITS),$(BUILD)/cal/unit/$(u)/results.xml) \
                 $(foreach t,$(CAL_TESTS),$(BUILD)/cal/top/$(t)/results.xml)
 
-.PHONY: cal-ci cal-lint cal-test cal-test-model cal-elab cal-synth cal-mutants
+.PHONY: cal-ci cal-lint cal-test cal-test-model cal-elab cal-synth cal-mutants cal-coverage
 
 cal-ci: cal-lint cal-test cal-elab
 
@@ -226,6 +226,14 @@ $(BUILD)/cal/top/%/results.xml: dv/cal/tb/%.py $(BUILD)/cal/sim/top.f $(wildcard
 	$(call cocotb_run,$(BUILD)/cal/top/$*,$(BUILD)/cal/sim/top.f,$(CAL_TOP),$*,$(CAL_PYPATH),$(SEED))
 
 CAL_SYNTH_UNITS := u_align,u_grid,u_egamma,u_jet,u_eg_sort,u_jet_sort,u_sums,u_frame,u_regs,u_spy
+
+cal-coverage: $(BUILD)/cal/sim/top.f
+	BLOCK=cal dv/coverage.sh $(BUILD)/cal/sim/top.f
+
+CAL_MUTANT_JOBS ?= 4
+
+cal-mutants:
+	$(PYTHON) dv/mutants/run.py --table dv/cal/mutants/mutants.tsv --jobs $(CAL_MUTANT_JOBS)
 
 cal-synth:
 	@mkdir -p $(BUILD)/cal/synth

@@ -7,12 +7,30 @@
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 top_list=$root/${1:-build/sim/top.f}
-out=$root/build/coverage
 seed=${SEED:-1}
 sim_makefile=$(cocotb-config --makefiles)/Makefile.sim
-tb_path=$root/dv/model:$root/dv/tb:$root/dv/unit
 export VMT_XINGS=${VMT_XINGS:-2000}
+export CAL_XINGS=${CAL_XINGS:-1000}
 export BUILD_ARGS=-j${JOBS:-8}
+
+# block: muon processor by default, BLOCK=cal for the calorimeter trigger
+if [[ ${BLOCK:-muon} == cal ]]; then
+  out=$root/build/cal/coverage
+  tb_path=$root/dv/cal/model:$root/dv/cal/tb
+  top=vmt_cal_top
+  test_dir=$root/dv/cal/tb
+  test_glob='test_cal_*.py'
+  known=$root/dv/cal/known_issues.txt
+  units=$(cd "$root/dv/cal/unit" 2>/dev/null && ls)
+else
+  out=$root/build/coverage
+  tb_path=$root/dv/model:$root/dv/tb:$root/dv/unit
+  top=vmt_top
+  test_dir=$root/dv/tb
+  test_glob='test_top_*.py'
+  known=$root/dv/known_issues.txt
+  units=""
+fi
 
 # -----------------------------------------------------------------------------
 # cocotb on Verilator: run dir, file list, top, test module, python path, goal
@@ -39,21 +57,31 @@ start=$(date +%s)
 # -----------------------------------------------------------------------------
 # Unit benches and the top build
 # -----------------------------------------------------------------------------
-cocotb_verilator "$out/unit/ident" dv/unit/ident/files.f vmt_ident test_ident \
-  "$root/dv/unit/ident:$tb_path" sim &
-cocotb_verilator "$out/unit/track" dv/unit/track/files.f vmt_track_pool test_track_pool \
-  "$root/dv/unit/track:$tb_path" sim &
-cocotb_verilator "$out/unit/gather" dv/unit/gather/files.f vmt_gather test_gather \
-  "$root/dv/unit/gather:$tb_path" sim &
-cocotb_verilator "$out/obj/build_top" "$top_list" vmt_top none "$tb_path" "$out/obj/vmt_top/Vtop" \
-  || { echo "coverage: vmt_top build failed, see $out/obj/build_top/sim.log"; wait; exit 1; }
+if [[ $top == vmt_top ]]; then
+  cocotb_verilator "$out/unit/ident" dv/unit/ident/files.f vmt_ident test_ident \
+    "$root/dv/unit/ident:$tb_path" sim &
+  cocotb_verilator "$out/unit/track" dv/unit/track/files.f vmt_track_pool test_track_pool \
+    "$root/dv/unit/track:$tb_path" sim &
+  cocotb_verilator "$out/unit/gather" dv/unit/gather/files.f vmt_gather test_gather \
+    "$root/dv/unit/gather:$tb_path" sim &
+  unit_results="unit/ident/results.xml unit/track/results.xml unit/gather/results.xml"
+else
+  unit_results=""
+  for unit in $units; do
+    cocotb_verilator "$out/unit/$unit" "dv/cal/unit/$unit/files.f" "vmt_cal_$unit" "test_$unit" \
+      "$root/dv/cal/unit/$unit:$tb_path" sim &
+    unit_results="$unit_results unit/$unit/results.xml"
+  done
+fi
+cocotb_verilator "$out/obj/build_top" "$top_list" $top none "$tb_path" "$out/obj/$top/Vtop" \
+  || { echo "coverage: $top build failed, see $out/obj/build_top/sim.log"; wait; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Top-level modules on the shared model
 # -----------------------------------------------------------------------------
-tests=$(cd "$root/dv/tb" && ls test_top_*.py | sed 's/\.py$//')
+tests=$(cd "$test_dir" && ls $test_glob | sed 's/\.py$//')
 for test in $tests; do
-  cocotb_verilator "$out/top/$test" "$top_list" vmt_top "$test" "$tb_path" sim &
+  cocotb_verilator "$out/top/$test" "$top_list" $top "$test" "$tb_path" sim &
 done
 wait
 echo "coverage: simulation took $(( $(date +%s) - start )) s"
@@ -93,8 +121,8 @@ awk -F"[\001\002']" '/^C/ {
   }' rtl.dat | (read -r head; echo "$head"; sort) | tee files.txt
 
 # Tests and the coverage floor
-python3 "$root/dv/check_results.py" --known "$root/dv/known_issues.txt" \
-  unit/{ident,track,gather}/results.xml $(for test in $tests; do echo top/$test/results.xml; done)
+python3 "$root/dv/check_results.py" --known "$known" \
+  $unit_results $(for test in $tests; do echo top/$test/results.xml; done)
 tests_status=$?
 awk -v floor="${COVERAGE_MIN:-90}" '/^ *(line|branch) *:/ { if ($3 + 0 < floor) low = 1 }
   END { exit low }' summary.txt || { echo "coverage: below ${COVERAGE_MIN:-90}% of rtl/ lines or branches"; exit 1; }
