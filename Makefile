@@ -219,7 +219,8 @@ $(BUILD)/cal/sim/top.f: $(CAL_RTL_F) $(CAL_RTL_SRCS) $(MACROS) $(CAL_CHECKERS)
 	cat $(CAL_RTL_F) > $@
 	for f in $(MACROS) $(CAL_CHECKERS); do echo $$f >> $@; done
 
-$(BUILD)/cal/unit/%/results.xml: dv/cal/unit/%/files.f dv/cal/unit/%/test_%.py $(CAL_RTL_SRCS) $(CAL_CHECKERS)
+.SECONDEXPANSION:
+$(BUILD)/cal/unit/%/results.xml: dv/cal/unit/%/files.f $$(wildcard dv/cal/unit/$$*/*.py) $(CAL_RTL_SRCS) $(CAL_CHECKERS)
 	$(call cocotb_run,$(BUILD)/cal/unit/$*,dv/cal/unit/$*/files.f,vmt_cal_$*,test_$*,$(ROOT)/dv/cal/unit/$*:$(CAL_PYPATH),$(SEED))
 
 $(BUILD)/cal/top/%/results.xml: dv/cal/tb/%.py $(BUILD)/cal/sim/top.f $(wildcard dv/cal/tb/*.py) $(wildcard dv/cal/model/*.py)
