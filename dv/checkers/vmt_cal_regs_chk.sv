@@ -1,0 +1,170 @@
+// ============================================================================
+// vmt_cal_regs_chk.sv
+// APB4, commit and counter assertions of the register file
+// ============================================================================
+
+module vmt_cal_regs_chk
+  import vmt_cal_pkg::*;
+#(
+    parameter int unsigned INFLIGHT_W   = 7,
+    parameter int unsigned NUM_COUNTERS = 7
+) (
+    input logic clk,
+    // The assertions sample the reset that the design uses asynchronously.
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic psel,
+    input logic penable,
+    input logic pready,
+    input logic pslverr,
+
+    input cal_cfg_t         [ 1:0] regs_cfg,
+    input logic                    regs_active_bank,
+    input logic                    regs_commit_ready,
+    // Only some fields of each record are checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cal_spy_req_t            regs_spy_req,
+    input cal_spy_resp_t           spy_regs_resp,
+    input cal_align_event_t        align_event,
+    input cal_done_t               frame_done,
+    input logic             [31:0] apb_wdata_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                    frame_done_valid,
+    input logic                    irq,
+
+    input logic                                              commit_pending_q,
+    input logic                                              block_idle,
+    input logic                                              wr_err,
+    input logic     [ CAL_NUM_FLAGS-1:0]                     err_q,
+    input logic     [ CAL_NUM_FLAGS-1:0]                     irq_en_q,
+    input logic     [     CAL_LANES-1:0]                     lane_en_q,
+    input logic     [CAL_MASK_WORDS-1:0][CAL_APB_DATA_W-1:0] mask_q,
+    input cal_cfg_t                                          shadow_q,
+    input logic     [               1:0][    INFLIGHT_W-1:0] inflight_q,
+    input logic     [  NUM_COUNTERS-1:0][     CAL_CNT_W-1:0] cnt_value,
+    input logic     [  NUM_COUNTERS-1:0]                     cnt_clear
+);
+
+  localparam logic [INFLIGHT_W-1:0] INFLIGHT_MAX = INFLIGHT_W'(CAL_QUEUE_DEPTH);
+
+  // ==========================================================================
+  // APB4
+  // ==========================================================================
+  a_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
+
+  a_error_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+
+  // Checked through reset on purpose, because no transfer may complete in it.
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready);
+
+  // Only a spy request that is not answered at once may add wait states.
+  a_zero_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
+      psel && !penable && (!regs_spy_req.valid || spy_regs_resp.ready)
+  ) && psel && penable |-> pready);
+
+  a_spy_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_spy_req.valid && !spy_regs_resp.ready |=> regs_spy_req.valid && $stable(
+      regs_spy_req
+  ));
+
+  a_spy_request_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_spy_req.valid && spy_regs_resp.ready |=> !regs_spy_req.valid);
+
+  // ==========================================================================
+  // Commit and banks
+  // ==========================================================================
+  a_flip_needs_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      regs_active_bank
+  ) |-> $past(
+      commit_pending_q
+  ));
+
+  a_pending_clears_on_flip :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      commit_pending_q
+  ) |-> $changed(
+      regs_active_bank
+  ));
+
+  a_ready_needs_empty_standby :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_commit_ready |-> commit_pending_q && $past(
+      commit_pending_q
+  ) && (inflight_q[!regs_active_bank] == '0));
+
+  a_standby_holds_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_commit_ready |-> regs_cfg[!regs_active_bank] == shadow_q);
+
+  a_commit_event_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) align_event.commit |-> regs_commit_ready);
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    a_cfg_held_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        regs_cfg[bank]
+    ) |-> inflight_q[bank] == '0);
+
+    a_inflight_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) inflight_q[bank] <= INFLIGHT_MAX);
+  end
+
+  a_done_was_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_done_valid |-> inflight_q[frame_done.bank] != '0);
+
+  // ==========================================================================
+  // Errors, interrupt and static registers
+  // ==========================================================================
+  a_irq_follows_err :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(err_q & irq_en_q));
+
+  for (genvar flag = 0; flag < CAL_NUM_FLAGS; flag++) begin : g_flag
+    a_err_sticky :
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+        err_q[flag]
+    ) |-> $past(
+        wr_err && apb_wdata_q[flag] && !(frame_done_valid && frame_done.flags[flag])
+    ));
+  end
+
+  a_static_only_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      lane_en_q
+  ) || $changed(
+      mask_q
+  ) |-> $past(
+      block_idle, 2
+  ));
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+  for (genvar counter = 0; counter < NUM_COUNTERS; counter++) begin : g_counter
+    a_counter_steps :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && !$past(
+        cnt_clear[counter]
+    ) |-> (cnt_value[counter] == $past(
+        cnt_value[counter]
+    )) || (cnt_value[counter] == $past(
+        cnt_value[counter]
+    ) + 1));
+
+    a_counter_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cnt_clear[counter] |=> cnt_value[counter] == '0);
+  end
+
+endmodule
