@@ -62,7 +62,7 @@ shuf -n "$((count - control))" --random-source=<(yes "$seed") "$work/data.free" 
   | sed 's/^/data:/' >> "$work/pick"
 
 # ids are never reused, also those of rows that left the table
-last=$(cat "$table" "$removed" 2>/dev/null | grep -oE "^$prefix[0-9]+" | tr -d "$prefix" | sort -n | tail -1)
+last=$(cat "$table" "$removed" 2>/dev/null | grep -oE "^$prefix[0-9]+" | tr -d "$prefix" | sort -n | tail -1 || true)
 next=$((10#${last:-0} + 1))
 python3 dv/mutants/operator.py "$work/pick" "$next" "$prefix" >> "$table"
 echo "table: $(($(grep -vc '^#' "$table") - 1)) rows"
