@@ -405,8 +405,11 @@ The control and status registers are listed in the following table.
    0x034   LANE_EN1     RW      lanes 35:32 enabled (static)
    ======  ===========  ======  ===========================================
 
-COMMIT reads as zero, and its pending state is in STATUS. IDLE is set when
-ENABLE is clear, no pop can happen and no crossing is in flight. LAST_ID is
+COMMIT reads as zero, and its pending state is in STATUS. READING is set
+while pops are taken from the links, and INJECTING while they come from the
+input spy, so the two are never set together. HUNTING is set from the start of
+a first start or a recovery until its restart pop. IDLE is set when ENABLE is
+clear, no pop can happen and no crossing is in flight. LAST_ID is
 the identifier of the last kept pop. NOT_READY bits of disabled lanes are
 zero. LANE_EN resets to all ones, and the other registers of this table to
 zero.
