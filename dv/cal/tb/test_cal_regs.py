@@ -1,0 +1,307 @@
+# =============================================================================
+# test_cal_regs.py
+# Registers, PSLVERR, counters, ERR and IRQ
+# =============================================================================
+
+import random
+
+import cocotb
+
+from cal_env import (CROSSING, EG_LOST, FLAG_NAMES, JET_LOST, SATURATED, SYNC, Env, Regs,
+                     bring_up, decode_frame, spread_phases)
+from cal_towers import random_plan
+
+# offset, writable bits, datasheet reset value
+SHADOW = ((Regs.MODE, 0x30, 0), (Regs.LATENCY, 0x1FF, 200), (Regs.RESTART_ID, 0x7F, 0),
+          (Regs.EG_SEED, 0x3FF, 8), (Regs.EG_HOE, 0x1F, 4), (Regs.EG_ISO, 0xFFF, 8),
+          (Regs.JET_SEED, 0x7FF, 10), (Regs.HT_THR, 0x7FFF, 60))
+COEFFICIENTS = [Regs.COS(j) for j in range(4, 20)] + [Regs.SIN(j) for j in range(4, 20)]
+PLAIN = ((Regs.IRQ_EN, 0xFF), (Regs.FREEZE_MASK, 0xFF))
+READ_ONLY = (Regs.ID, Regs.STATUS, Regs.LANE_ERR0, Regs.LANE_ERR1, Regs.NOT_READY0,
+             Regs.NOT_READY1)
+COUNTERS = (Regs.CNT_FRAMES, Regs.CNT_SYNC, Regs.CNT_RECOVERY, Regs.CNT_SATURATED,
+            Regs.CNT_EG_LOST, Regs.CNT_JET_LOST, Regs.CNT_DISCARD)
+UNMAPPED = (0x014, 0x01C, 0x038, 0x03C, 0x044, 0x04C, 0x054, 0x05C, 0x074, 0x07C, 0x100 + 0x1C,
+            0x1FC, 0x248, 0x300, 0x7FFC, 0x8030, 0x8044, 0x8100, 0xFFFC)
+MISALIGNED = (0x001, 0x006, 0x043, 0x049, 0x202, 0x8041)
+
+
+async def started(dut, seed):
+    env = Env(dut, seed)
+    await env.start()
+    return env
+
+
+def expect_equal(env, name, value, wanted):
+    if value != wanted:
+        env.error('%s reads %s, expected 0x%x' % (name, hex(value) if value is not None else value,
+                                                  wanted))
+
+
+# =============================================================================
+# Reset values and fields
+# =============================================================================
+
+@cocotb.test()
+async def test_reset_values(dut):
+    env = await started(dut, 6101)
+    expect_equal(env, 'ID', await env.read(Regs.ID), 0x56434A54)
+    for name in ('CTRL', 'ERR', 'IRQ_EN', 'FREEZE_MASK', 'LANE_ERR0', 'LANE_ERR1'):
+        expect_equal(env, name, await env.read(getattr(Regs, name)), 0)
+    expect_equal(env, 'LANE_EN0', await env.read(Regs.LANE_EN0), 0xFFFFFFFF)
+    expect_equal(env, 'LANE_EN1', await env.read(Regs.LANE_EN1), 0xF)
+    status = await env.read(Regs.STATUS)
+    expect_equal(env, 'STATUS', status, Regs.STATUS_IDLE)
+    for address, _, reset in SHADOW:
+        expect_equal(env, 'shadow 0x%03x' % address, await env.read(address), reset)
+    for address in COEFFICIENTS + list(COUNTERS) + [Regs.MASK(k) for k in range(18)]:
+        expect_equal(env, 'register 0x%03x' % address, await env.read(address), 0)
+    await env.read(Regs.NOT_READY0)
+    await env.read(Regs.NOT_READY1)
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_register_fields(dut):
+    rng = random.Random(6102)
+    env = await started(dut, 6102)
+    patterns = [0xFFFFFFFF, 0, 0xAAAAAAAA, 0x55555555] + [rng.getrandbits(32) for _ in range(3)]
+
+    # plain, static, coefficient and buffer registers keep their listed bits
+    addresses = ([address for address, _ in PLAIN] + [Regs.LANE_EN0, Regs.LANE_EN1]
+                 + COEFFICIENTS + [Regs.MASK(k) for k in range(18)]
+                 + [Regs.SPY_BUF(k) for k in range(12)])
+    for address in addresses:
+        for pattern in patterns:
+            await env.write_expect(address, pattern, slverr=False)
+            await env.read(address)
+
+    # shadow fields, with LATENCY and OPMODE kept legal
+    for address, bits, _ in SHADOW:
+        for pattern in patterns:
+            value = pattern
+            if address == Regs.LATENCY:
+                value = 64 + pattern % 448
+            if address == Regs.MODE and (pattern >> 4) & 3 == 3:
+                value = pattern & ~0x10
+            await env.write_expect(address, value, slverr=False)
+            read = await env.read(address)
+            if read is not None and read & ~bits:
+                env.error('shadow 0x%03x holds bits outside its field: 0x%x' % (address, read))
+
+    # CTRL keeps ENABLE and FREEZE, COMMIT reads as zero
+    await env.write_expect(Regs.CTRL, Regs.CTRL_FREEZE | 0xFFFFFFF0, slverr=False)
+    expect_equal(env, 'CTRL', await env.read(Regs.CTRL), Regs.CTRL_FREEZE)
+    await env.write_expect(Regs.CTRL, 0, slverr=False)
+
+    # pprot plays no part
+    item = await env.access(True, Regs.IRQ_EN, 0x3C, prot=7)
+    item = await env.access(False, Regs.IRQ_EN, prot=5)
+    expect_equal(env, 'IRQ_EN with pprot', item['rdata'], 0x3C)
+    env.assert_clean()
+
+
+# =============================================================================
+# PSLVERR
+# =============================================================================
+
+@cocotb.test()
+async def test_pslverr_rows(dut):
+    env = await started(dut, 6201)
+
+    # unmapped and misaligned addresses
+    for address in UNMAPPED + MISALIGNED:
+        await env.write_expect(address, 0x1234, slverr=True)
+        item = await env.access(False, address, check=False)
+        if not item['slverr']:
+            env.error('read of 0x%04x without PSLVERR' % address)
+
+    # partial strobes, read-only registers, LATENCY range and OPMODE 3
+    for strobe in (0x0, 0x1, 0x7, 0xE):
+        await env.write_expect(Regs.IRQ_EN, 0xFF, slverr=True, strb=strobe)
+    expect_equal(env, 'IRQ_EN after refused writes', await env.read(Regs.IRQ_EN), 0)
+    for address in READ_ONLY:
+        await env.write_expect(address, 0xFFFFFFFF, slverr=True)
+    for value in (0, 63, 512, 0xFFFF, 0x80000040, 0x100000C8):
+        await env.write_expect(Regs.LATENCY, value, slverr=True)
+    expect_equal(env, 'LATENCY after refused writes', await env.read(Regs.LATENCY), 200)
+    for value in (0x30, 0xFFFFFFFF):
+        await env.write_expect(Regs.MODE, value, slverr=True)
+    await env.write_expect(Regs.MODE, 0xFFFFFFCF, slverr=False)
+    expect_equal(env, 'MODE', await env.read(Regs.MODE), 0)
+
+    # spy commands with fields out of range
+    for command in (16, 127, 36 << 8, 63 << 8, Regs.SPY_OUTPUT | (1 << 8),
+                    Regs.SPY_OUTPUT | Regs.SPY_WRITE | (5 << 8)):
+        await env.write_expect(Regs.SPY_CMD, command, slverr=True)
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_pslverr_while_commit_pending(dut):
+    env = await bring_up(dut, 6202, latency=511)
+
+    # the second commit waits until every crossing of the first bank has left
+    await env.commit({'EG_SEED': 20})
+    await env.wait_commit(first=1)
+    item = await env.write_ctrl(commit=True)
+    await env.cycles(2)
+    status = await env.read(Regs.STATUS)
+    assert status & Regs.STATUS_COMMIT_PENDING, 'commit applied at once'
+    await env.write_expect(Regs.EG_SEED, 30, slverr=True)
+    await env.write_expect(Regs.COS(7), 30, slverr=True)
+    await env.write_expect(Regs.CTRL, Regs.CTRL_ENABLE | Regs.CTRL_COMMIT, slverr=True)
+    await env.write_expect(Regs.IRQ_EN, 0x3, slverr=False)
+    await env.write_expect(Regs.LANE_EN0, 0x3, slverr=True)
+    await env.wait_commit(first=1)
+    await env.write_expect(Regs.EG_SEED, 30, slverr=False)
+    env.log.info('commit written at %d applied after %d cycles' % (item['cycle'],
+                                                                 env.cycle - item['cycle']))
+    env.assert_clean()
+
+
+# =============================================================================
+# STATUS timing
+# =============================================================================
+
+async def status_series(env, start, count):
+    seen = []
+    for _ in range(count):
+        item = await env.access(False, Regs.STATUS)
+        seen.append((item['cycle'] - start, item['rdata'], item['expected'][1]))
+    return seen
+
+
+@cocotb.test()
+async def test_status_timing(dut):
+    """STATUS at every cycle after an idle commit, a commit at a pop and ENABLE cleared."""
+    env = await bring_up(dut, 6301, latency=100)
+    series = {}
+    for skew in (0, 1):
+        await env.enable(False)
+        await env.wait_idle()
+        await env.program({'EG_SEED': 9 + skew})
+        item = await env.write_ctrl(commit=True)
+        await env.cycles(skew)
+        series[('idle commit', skew)] = await status_series(env, item['cycle'], 6)
+        await env.enable(True)
+        await env.wait_frames(4)
+        await env.program({'EG_SEED': 12 + skew})
+        item = await env.write_ctrl(commit=True)
+        await env.cycles(skew)
+        series[('commit at a pop', skew)] = await status_series(env, item['cycle'], 10)
+        await env.wait_frames(3)
+        item = await env.enable(False)
+        await env.cycles(skew)
+        series[('ENABLE cleared', skew)] = await status_series(env, item['cycle'], 4)
+        await env.until(item['cycle'] + 100 - 6 + skew)
+        series[('IDLE', skew)] = await status_series(env, item['cycle'], 6)
+        await env.enable(True)
+        await env.wait_frames(2)
+    for (name, skew), values in sorted(series.items()):
+        text = ['%d:%04x%s' % (offset, read or 0, '' if read == want else '/%04x' % want)
+                for offset, read, want in values]
+        env.log.info('%s, reads at access cycle:value/expected %s' % (name, ' '.join(text)))
+    env.assert_clean()
+
+
+# =============================================================================
+# Counters, ERR and IRQ
+# =============================================================================
+
+def observed_counts(frames):
+    counts = {'frames': len(frames)}
+    for bit, name in ((SYNC, 'sync'), (SATURATED, 'saturated'), (EG_LOST, 'eg_lost'),
+                      (JET_LOST, 'jet_lost')):
+        counts[name] = sum(1 for frame in frames
+                           if (decode_frame(frame['beats'])['flags'] >> bit) & 1)
+    return counts
+
+
+@cocotb.test()
+async def test_counters(dut):
+    rng = random.Random(6401)
+    phases, lead, lag = spread_phases(6401)
+    env = await bring_up(dut, 6401, latency=90, phases=phases,
+                         plan=random_plan(full=0.05, busy=0.5),
+                         config={'EG_SEED': 4, 'JET_SEED': 0})
+    for k in range(3):
+        env.lanes.add_fault(rng.randrange(36), env.lanes.next_serial + 30 + 200 * k, 'flip0')
+    await env.cycles(CROSSING * 700)
+    await commit_with_latency(env, 64)
+    await env.wait_frames(20)
+
+    # counters against the frames seen since reset
+    counts = observed_counts(env.frames)
+    values = {}
+    for address, name in zip(COUNTERS, ('frames', 'sync', 'recovery', 'saturated', 'eg_lost',
+                                        'jet_lost', 'discard')):
+        values[name] = await env.read(address)
+    await env.cycles(20)
+    env.log.info('counters %s, frames seen %s' % (values, counts))
+    for name in ('sync', 'saturated', 'eg_lost', 'jet_lost', 'recovery', 'discard'):
+        if not values[name]:
+            env.error('CNT_%s never counted' % name.upper())
+
+    # a write clears, in every phase of the frame rhythm
+    for offset in range(12):
+        await env.cycles(1)
+        await env.write(Regs.CNT_FRAMES, 0)
+        await env.write(Regs.CNT_SATURATED, 0xFFFFFFFF)
+        await env.read(Regs.CNT_FRAMES)
+        await env.read(Regs.CNT_SATURATED)
+        await env.cycles(offset)
+    env.assert_clean()
+
+
+async def commit_with_latency(env, latency):
+    await env.commit({'LATENCY': latency})
+    await env.wait_commit(first=1)
+
+
+@cocotb.test()
+async def test_err_and_irq(dut):
+    rng = random.Random(6501)
+    env = await bring_up(dut, 6501, latency=80, plan=random_plan(full=0.1, busy=0.5),
+                         config={'EG_SEED': 4, 'JET_SEED': 0})
+    env.lanes.add_fault(3, env.lanes.next_serial + 10, 'flip1')
+    await env.cycles(CROSSING * 200)
+    err = await env.read(Regs.ERR)
+    env.log.info('ERR 0x%02x (%s)' % (err or 0, ' '.join(FLAG_NAMES[bit] for bit in range(8)
+                                                         if (err or 0) >> bit & 1)))
+    if not err or not err & 1:
+        env.error('ERR 0x%x without SYNC after a flag fault' % (err or 0))
+
+    # every interrupt enable bit, and clears at every phase of the frame rhythm
+    for bit in range(8):
+        await env.write(Regs.IRQ_EN, 1 << bit)
+        await env.cycles(rng.randint(1, 30))
+        await env.write(Regs.ERR, 1 << bit)
+        await env.cycles(rng.randint(1, 12))
+    await env.write(Regs.IRQ_EN, 0xFF)
+    for offset in range(20):
+        await env.write(Regs.ERR, 0xFF)
+        await env.cycles(offset % 10)
+        await env.read(Regs.ERR)
+    await env.write(Regs.IRQ_EN, 0)
+    env.log.info('irq checked in %d cycles, high in %d'
+                 % (env.stats['irq_checks'], env.stats['irq_high']))
+    assert env.stats['irq_high'] > 100
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_lane_err_and_not_ready(dut):
+    phases, lead, lag = spread_phases(6601)
+    env = await bring_up(dut, 6601, latency=120, phases=phases)
+    for lane in (lead, 33, lag):
+        env.lanes.add_fault(lane, env.lanes.next_serial + 4, 'flip0')
+        await env.cycles(CROSSING * 14)
+        for _ in range(6):
+            await env.read(Regs.LANE_ERR0)
+            await env.read(Regs.LANE_ERR1)
+            await env.read(Regs.NOT_READY0)
+            await env.read(Regs.NOT_READY1)
+            await env.cycles(7)
+        await env.cycles(CROSSING * 140)
+    env.assert_clean()
