@@ -171,7 +171,12 @@ module vmt_cal_align_chk
 
   a_status_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot(
-      {align_regs_status.idle, align_regs_status.hunting, align_regs_status.reading}
+      {
+        align_regs_status.idle,
+        align_regs_status.hunting,
+        align_regs_status.reading,
+        align_regs_status.injecting
+      }
   ));
 
   a_status_disabled_lanes :
@@ -179,9 +184,11 @@ module vmt_cal_align_chk
       regs_align_lane_en
   ) |-> ((align_regs_status.lane_not_ready & ~regs_align_lane_en) == '0));
 
-  a_status_injecting :
+  // NOT_READY follows the FIFOs of the same cycle, as a register read sees it.
+  a_status_empty_now :
   assert property (@(posedge clk) disable iff (!rst_n)
-      align_regs_status.injecting |-> align_regs_status.reading);
+      (regs_align_lane_en & fifo_empty & ~align_regs_status.lane_not_ready) == '0);
+
 
   // ==========================================================================
   // Pop cadence

@@ -471,24 +471,32 @@ module vmt_cal_align
   assign align_regs_event.discard  = discard;
   assign align_regs_event.recovery = sync_error && !pop_inject;
 
+  cal_align_status_t status_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      align_regs_status      <= '0;
-      align_regs_status.idle <= 1'b1;
+      status_q      <= '0;
+      status_q.idle <= 1'b1;
     end else begin
-      align_regs_status.reading <= (state_d == ST_READ) || (state_d == ST_INJECT);
-      align_regs_status.hunting <= (state_d == ST_HUNT) || (state_d == ST_WAIT);
-      align_regs_status.idle <= (state_d == ST_IDLE);
-      align_regs_status.injecting <= (state_d == ST_INJECT);
-      align_regs_status.lane_not_ready <= regs_align_lane_en &
-          (fifo_empty | ({CAL_LANES{in_hunt || in_wait}} & ~head_marker));
+      status_q.reading <= (state_d == ST_READ);
+      status_q.hunting <= (state_d == ST_HUNT) || (state_d == ST_WAIT);
+      status_q.idle <= (state_d == ST_IDLE);
+      status_q.injecting <= (state_d == ST_INJECT);
       if (sync_error) begin
-        align_regs_status.lane_err <= lane_error;
+        status_q.lane_err <= lane_error;
       end
       if (broadcast) begin
-        align_regs_status.last_id <= xing_id;
+        status_q.last_id <= xing_id;
       end
     end
+  end
+
+  // NOT_READY shows the lane heads of the current cycle, so it bypasses the
+  // status flops.
+  always_comb begin
+    align_regs_status = status_q;
+    align_regs_status.lane_not_ready = regs_align_lane_en &
+        (fifo_empty | ({CAL_LANES{in_hunt || in_wait}} & ~head_marker));
   end
 
 endmodule

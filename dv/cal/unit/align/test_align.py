@@ -111,18 +111,16 @@ class AlignModel:
         self.row = 0
         self.last_id = 0
         self.lane_err = 0
-        self.not_ready = 0
         self.pops = []
         self.overflows = []
         self.given_up = []
 
     def status(self):
-        return dict(reading=int(self.mode in ('read', 'inject')),
+        return dict(reading=int(self.mode == 'read'),
                     hunting=int(self.mode in ('hunt', 'wait')),
                     injecting=int(self.mode == 'inject'),
                     idle=int(self.mode == 'idle'),
-                    last_id=self.last_id, lane_err=self.lane_err,
-                    lane_not_ready=self.not_ready)
+                    last_id=self.last_id, lane_err=self.lane_err)
 
     def step(self, cycle, inp):
         cfg = inp['cfg']
@@ -136,12 +134,13 @@ class AlignModel:
                    fetch_valid=0, fetch_row=0, commit=0, discard=0, recovery=0,
                    status=self.status())
 
-        # registered view of lanes that are not ready
+        # lanes not ready, from the heads of this cycle
         not_ready = 0
         for lane in range(LANES):
             if enabled[lane] and (heads[lane] is None or (
                     self.mode in ('hunt', 'wait') and not is_marker(heads[lane], restart_id))):
                 not_ready |= 1 << lane
+        out['status']['lane_not_ready'] = not_ready
 
         for lane in range(LANES):
             if not enabled[lane]:
@@ -183,7 +182,6 @@ class AlignModel:
                 if cycle == self.inject_due:
                     self.finish_pop(cycle, inp, out, bank, self.ident, 'inject', False, 0)
 
-        self.not_ready = not_ready
         return out
 
     def flush(self):
@@ -435,8 +433,6 @@ class Bench:
         for _ in range(4):
             await FallingEdge(dut.clk)
         dut.rst_n.value = 1
-        # the status flops see empty FIFOs in the edge after reset
-        self.model.not_ready = self.lane_en
 
     def drive_regs(self):
         dut = self.dut
