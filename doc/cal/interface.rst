@@ -464,9 +464,10 @@ listed in the following table.
    ======  ===============  ================================================
 
 A frame is counted, and its flags are added to ERR, in the cycle after its
-last beat. CNT_RECOVERY adds one for every error pop that starts hunting. A
-counter adds events one cycle late, and a write clears it, the clear winning
-over events in the same cycle.
+last beat. A pop event (a recovery or a discard) is counted in the cycle after
+the pop, and a read shows an addition from the following cycle on.
+CNT_RECOVERY adds one for every error pop that starts hunting. A write clears
+a counter, the clear winning over an addition in the same cycle.
 
 9.4 Tower mask
 --------------
