@@ -19,6 +19,11 @@ module vmt_cal_regs_chk
     input logic pready,
     input logic pslverr,
 
+    input logic [CAL_APB_ADDR_W-1:0] paddr,
+    input logic                      pwrite,
+    input logic [CAL_APB_DATA_W-1:0] prdata,
+    input logic [      CAL_ID_W-1:0] last_id,
+
     input cal_cfg_t         [ 1:0] regs_cfg,
     input logic                    regs_active_bank,
     input logic                    regs_commit_ready,
@@ -68,6 +73,15 @@ module vmt_cal_regs_chk
   ) && $past(
       psel && !penable && (!regs_spy_req.valid || spy_regs_resp.ready)
   ) && psel && penable |-> pready);
+
+  // Reads return the value of their access cycle.
+  a_read_status_now :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pready && !pwrite && (paddr == 16'h0008) |-> prdata[14:8] == last_id);
+
+  a_read_err_now :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pready && !pwrite && (paddr == 16'h000C) |-> prdata == 32'(err_q));
 
   a_spy_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -144,7 +158,7 @@ module vmt_cal_regs_chk
   ) || $changed(
       mask_q
   ) |-> $past(
-      block_idle, 2
+      block_idle
   ));
 
   // ==========================================================================
@@ -166,5 +180,12 @@ module vmt_cal_regs_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         cnt_clear[counter] |=> cnt_value[counter] == '0);
   end
+
+  // CNT_FRAMES counts in the cycle of frame_done, the cycle after the last beat.
+  a_frame_counted_at_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_done_valid && !cnt_clear[0] && (cnt_value[0] != '1) |=> cnt_value[0] == $past(
+      cnt_value[0]
+  ) + 1);
 
 endmodule

@@ -196,8 +196,10 @@ module vmt_cal_regs
     end
   end
 
+  // IDLE counts from the frame_done of the last crossing, the cycle after its
+  // last beat, so it looks at the count after that cycle.
   assign block_idle = !enable_q && align_status.idle && !align_xing_valid &&
-      (inflight_q[0] == '0) && (inflight_q[1] == '0);
+      (inflight_next[0] == '0) && (inflight_next[1] == '0);
 
   // ==========================================================================
   // Address decode
@@ -288,9 +290,10 @@ module vmt_cal_regs
       ((addr_sel == SEL_LATENCY) &&
        ((pwdata < CAL_APB_DATA_W'(CAL_LAT_MIN)) || (pwdata > CAL_APB_DATA_W'(CAL_LAT_MAX))));
 
+  // A static write is judged against IDLE in its access cycle (static_err).
   assign write_err = (pstrb != '1) || read_only || range_err ||
       ((addr_sel == SEL_CTRL) && pwdata[1] && commit_pending_next) ||
-      (shadow_sel && commit_pending_next) || (static_sel && !block_idle);
+      (shadow_sel && commit_pending_next);
 
   assign access_err = (addr_sel == SEL_NONE) || (pwrite && write_err);
 
@@ -321,14 +324,16 @@ module vmt_cal_regs
     align_status.reading
   };
 
-  assign coef_index = word_index[COEF_IDX_W-1:0];
+  assign coef_index = apb_index_q[COEF_IDX_W-1:0];
   assign lane_err_words = (2 * CAL_APB_DATA_W)'(align_status.lane_err);
   assign not_ready_words = (2 * CAL_APB_DATA_W)'(align_status.lane_not_ready);
   assign lane_en_words = (2 * CAL_APB_DATA_W)'(lane_en_q);
 
+  // The mux selects with the captured address in the access cycle, so that a
+  // read returns the value of that cycle.
   always_comb begin
     read_data = '0;
-    unique case (addr_sel)
+    unique case (apb_sel_q)
       SEL_ID:          read_data = ID_VALUE;
       SEL_CTRL:        read_data = {28'd0, freeze_q, 2'b00, enable_q};
       SEL_STATUS:      read_data = status_word;
@@ -354,16 +359,16 @@ module vmt_cal_regs
       default:         read_data = '0;
     endcase
     for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
-      if ((addr_sel == SEL_COUNTER) && (word_index[2:0] == 3'(counter))) begin
+      if ((apb_sel_q == SEL_COUNTER) && (apb_index_q[2:0] == 3'(counter))) begin
         read_data = cnt_value[counter];
       end
     end
     for (int word = 0; word < CAL_MASK_WORDS; word++) begin
-      if ((addr_sel == SEL_MASK) && (word_index[4:0] == 5'(word))) begin
+      if ((apb_sel_q == SEL_MASK) && (apb_index_q == INDEX_W'(word))) begin
         read_data = mask_q[word];
       end
     end
-    if (pwrite) begin
+    if (!reply_q || apb_write_q) begin
       read_data = '0;
     end
   end
@@ -371,9 +376,10 @@ module vmt_cal_regs
   // ==========================================================================
   // APB transfer
   // ==========================================================================
-  // A transfer is captured in its setup cycle and answered from flops in its
-  // access cycle. The spy window is requested straight from the bus in the
-  // setup cycle, so that a buffer access answered at once adds no wait state.
+  // A transfer is captured in its setup cycle. Register read data and the
+  // IDLE check of a static write are formed in the access cycle. The spy
+  // window is requested straight from the bus in the setup cycle, so that a
+  // buffer access answered at once adds no wait state.
   // The bus holds the request through any wait state of a command write.
   logic apb_start;
   logic capture;
@@ -381,6 +387,8 @@ module vmt_cal_regs
 
   assign apb_start = psel && !apb_busy_q;
   assign capture = apb_start && (!spy_accept || spy_regs_resp.ready);
+  // The IDLE refusal of a static write is left to the static registers, so
+  // that the late block_idle stays off the enables of every other register.
   assign wr_en = reply_q && apb_write_q && !reply_err_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -406,7 +414,7 @@ module vmt_cal_regs
           reply_rdata_q <= pwrite ? '0 : spy_regs_resp.data;
         end else begin
           reply_err_q   <= access_err;
-          reply_rdata_q <= read_data;
+          reply_rdata_q <= '0;
         end
       end else if (reply_q) begin
         apb_busy_q  <= 1'b0;
@@ -416,9 +424,22 @@ module vmt_cal_regs
     end
   end
 
+  logic apb_static_q;
+  logic static_err;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_static_q <= 1'b0;
+    end else if (capture) begin
+      apb_static_q <= pwrite && static_sel;
+    end
+  end
+
+  assign static_err = reply_q && apb_static_q && !block_idle;
+
   assign pready = reply_q;
-  assign pslverr = reply_err_q;
-  assign prdata = reply_rdata_q;
+  assign pslverr = reply_err_q || static_err;
+  assign prdata = (apb_sel_q == SEL_SPY) ? reply_rdata_q : read_data;
 
   assign regs_spy_req.valid = apb_start && spy_accept;
   assign regs_spy_req.write = pwrite;
@@ -510,7 +531,7 @@ module vmt_cal_regs
     if (!rst_n) begin
       lane_en_q <= '1;
       mask_q    <= '0;
-    end else if (wr_en) begin
+    end else if (wr_en && !static_err) begin
       if (apb_sel_q == SEL_LANE_EN0) begin
         lane_en_q[LANE_EN0_W-1:0] <= apb_wdata_q;
       end
@@ -613,27 +634,31 @@ module vmt_cal_regs
   // ==========================================================================
   // Event counters
   // ==========================================================================
-  // Events are registered once before the add, so a clear in the cycle of the
-  // add drops the event of the cycle before.
-  logic [NUM_COUNTERS-1:0] cnt_event;
-  logic [NUM_COUNTERS-1:0] cnt_incr_q;
+  // frame_done already comes in the cycle after the last beat, where frames
+  // are counted. Pop events are registered once to land in the cycle after
+  // the pop. A clear in that cycle wins over the event.
+  logic [NUM_COUNTERS-1:0] cnt_incr;
   logic [NUM_COUNTERS-1:0] cnt_clear;
-
-  assign cnt_event[CNT_FRAMES] = frame_done_valid;
-  assign cnt_event[CNT_SYNC] = frame_done_valid && frame_done.flags[CAL_FLAG_SYNC];
-  assign cnt_event[CNT_RECOVERY] = align_event.recovery;
-  assign cnt_event[CNT_SATURATED] = frame_done_valid && frame_done.flags[CAL_FLAG_SATURATED];
-  assign cnt_event[CNT_EG_LOST] = frame_done_valid && frame_done.flags[CAL_FLAG_EG_LOST];
-  assign cnt_event[CNT_JET_LOST] = frame_done_valid && frame_done.flags[CAL_FLAG_JET_LOST];
-  assign cnt_event[CNT_DISCARD] = align_event.discard;
+  logic                    recovery_q;
+  logic                    discard_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt_incr_q <= '0;
+      recovery_q <= 1'b0;
+      discard_q  <= 1'b0;
     end else begin
-      cnt_incr_q <= cnt_event;
+      recovery_q <= align_event.recovery;
+      discard_q  <= align_event.discard;
     end
   end
+
+  assign cnt_incr[CNT_FRAMES] = frame_done_valid;
+  assign cnt_incr[CNT_SYNC] = frame_done_valid && frame_done.flags[CAL_FLAG_SYNC];
+  assign cnt_incr[CNT_RECOVERY] = recovery_q;
+  assign cnt_incr[CNT_SATURATED] = frame_done_valid && frame_done.flags[CAL_FLAG_SATURATED];
+  assign cnt_incr[CNT_EG_LOST] = frame_done_valid && frame_done.flags[CAL_FLAG_EG_LOST];
+  assign cnt_incr[CNT_JET_LOST] = frame_done_valid && frame_done.flags[CAL_FLAG_JET_LOST];
+  assign cnt_incr[CNT_DISCARD] = discard_q;
 
   for (genvar counter = 0; counter < NUM_COUNTERS; counter++) begin : g_counter
     assign cnt_clear[counter] = wr_en && (apb_sel_q == SEL_COUNTER) &&
@@ -645,7 +670,7 @@ module vmt_cal_regs
         .clk  (clk),
         .rst_n(rst_n),
         .clear(cnt_clear[counter]),
-        .incr (cnt_incr_q[counter]),
+        .incr (cnt_incr[counter]),
         .count(cnt_value[counter])
     );
   end
