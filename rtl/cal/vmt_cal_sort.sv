@@ -44,7 +44,7 @@ module vmt_cal_sort
 
   // in_step to out_valid, read by the bound checker
   /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned LATENCY = LEVELS + 2;
+  localparam int unsigned LATENCY = LEVELS + 4;
   /* verilator lint_on UNUSEDPARAM */
 
   typedef struct packed {
@@ -81,10 +81,26 @@ module vmt_cal_sort
   end
 
   // ==========================================================================
-  // Stage 1: top four of each group of eight
+  // Stage 1: ranks within each group of eight, stage 2: top four of each
   // ==========================================================================
-  list_t [GROUPS-1:0]                    group_top;
-  logic  [GROUPS-1:0][PHASE_COUNT_W-1:0] group_count;
+  phase_step_t                                 rank_step_q;
+  list_t       [GROUPS-1:0]                    group_top;
+  logic        [GROUPS-1:0][PHASE_COUNT_W-1:0] group_count;
+  logic        [GROUPS-1:0][PHASE_COUNT_W-1:0] group_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rank_step_q <= '0;
+    end else begin
+      rank_step_q <= '{valid: in_step.valid, phase: in_step.phase};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_step.valid) begin
+      group_count_q <= group_count;
+    end
+  end
 
   for (genvar group = 0; group < GROUPS; group++) begin : g_group
     vmt_cal_sort_group #(
@@ -92,6 +108,8 @@ module vmt_cal_sort
         .POS_W (POS_W),
         .DATA_W(DATA_W)
     ) u_group (
+        .clk        (clk),
+        .load       (in_step.valid),
         .group_valid(pad_valid[GROUP*group+:GROUP]),
         .group_key  (pad_key[GROUP*group+:GROUP]),
         .group_pos  (pad_pos[GROUP*group+:GROUP]),
@@ -121,9 +139,9 @@ module vmt_cal_sort
     phase_step_t                                step_next;
 
     if (level == 0) begin : g_first
-      assign step_next  = '{valid: in_step.valid, phase: in_step.phase};
+      assign step_next  = rank_step_q;
       assign list_next  = group_top;
-      assign count_next = group_count;
+      assign count_next = group_count_q;
     end else begin : g_merge
       assign step_next = g_level[level-1].step_q;
 
@@ -214,11 +232,23 @@ module vmt_cal_sort
   // ==========================================================================
   // Result
   // ==========================================================================
+  // The result is copied from the running list in the cycle after the last
+  // phase, which keeps the result flops and their enable off the merge path.
+  logic result_due_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_due_q <= 1'b0;
+    end else begin
+      result_due_q <= phase_step.valid && crossing_end;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
     end else begin
-      out_valid <= phase_step.valid && crossing_end;
+      out_valid <= result_due_q;
     end
   end
 
@@ -229,14 +259,14 @@ module vmt_cal_sort
       out_pos        <= '0;
       out_data       <= '0;
       out_count      <= '0;
-    end else if (phase_step.valid && crossing_end) begin
+    end else if (result_due_q) begin
       for (int slot = 0; slot < CAL_TOP; slot++) begin
-        out_slot_valid[slot] <= running_next[slot].valid;
-        out_key[slot]        <= running_next[slot].key;
-        out_pos[slot]        <= running_next[slot].pos;
-        out_data[slot]       <= running_next[slot].data;
+        out_slot_valid[slot] <= running_q[slot].valid;
+        out_key[slot]        <= running_q[slot].key;
+        out_pos[slot]        <= running_q[slot].pos;
+        out_data[slot]       <= running_q[slot].data;
       end
-      out_count <= count_next;
+      out_count <= count_q;
     end
   end
 

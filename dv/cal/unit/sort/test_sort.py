@@ -17,8 +17,8 @@ TOP = 4
 COUNT_MAX = 255
 CROSSING_CYCLES = 10
 
-# e/gamma set 4 cycles, jet set 2 cycles from the phase-7 step
-LATENCY = {32: 4, 8: 2}
+# e/gamma set 6 cycles, jet set 4 cycles from the phase-7 step
+LATENCY = {32: 6, 8: 4}
 
 
 # =============================================================================
