@@ -34,6 +34,7 @@ module vmt_cal_sums
   localparam int unsigned AXIS_X = 0;  // COS
   localparam int unsigned AXIS_Y = 1;  // SIN
   localparam int unsigned LOW_W = 6;
+  localparam int unsigned SLICE_W = 3;  // LOW_W and HIGH_W - 1 are two slices
   localparam int unsigned HIGH_W = CAL_COLSUM_W - LOW_W;
   localparam int unsigned PART_W = HIGH_W + 1 + CAL_COEF_W;
   localparam int unsigned PART_ACC_W = PART_W + STEP_W;
@@ -137,28 +138,45 @@ module vmt_cal_sums
   // ==========================================================================
   // Each column sum is split into a high and a low part, which are
   // multiplied and accumulated apart, because a whole 13 by 11-bit product
-  // does not fit in one cycle.
+  // does not fit in one cycle. Each part is multiplied in 3-bit slices, and
+  // the top bit of the high part is taken as a shifted coefficient. The
+  // accumulate stage adds the slices, because even a 6 by 11-bit product
+  // misses the cycle.
   logic                                  product_valid_q;
   logic                                  product_first_q;
   logic                                  product_last_q;
-  part_t [  AXES-1:0][COLS_PER_STEP-1:0] high_product;
-  part_t [  AXES-1:0][COLS_PER_STEP-1:0] low_product;
-  part_t [  AXES-1:0][COLS_PER_STEP-1:0] high_product_q;
-  part_t [  AXES-1:0][COLS_PER_STEP-1:0] low_product_q;
+  part_t [  AXES-1:0][COLS_PER_STEP-1:0] coef_wide;
+  part_t [  AXES-1:0][COLS_PER_STEP-1:0] high_top;
+  part_t [  AXES-1:0][COLS_PER_STEP-1:0] high_upper;
+  part_t [  AXES-1:0][COLS_PER_STEP-1:0] high_lower;
+  part_t [  AXES-1:0][COLS_PER_STEP-1:0] low_upper;
+  part_t [  AXES-1:0][COLS_PER_STEP-1:0] low_lower;
+  part_t [  AXES-1:0][COLS_PER_STEP-1:0] high_top_q;
+  part_t [  AXES-1:0][COLS_PER_STEP-1:0] high_upper_q;
+  part_t [  AXES-1:0][COLS_PER_STEP-1:0] high_lower_q;
+  part_t [  AXES-1:0][COLS_PER_STEP-1:0] low_upper_q;
+  part_t [  AXES-1:0][COLS_PER_STEP-1:0] low_lower_q;
   logic  [PAIR_W-1:0]                    column_pair_q;
 
   for (genvar axis = 0; axis < AXES; axis++) begin : g_axis
     for (genvar m = 0; m < COLS_PER_STEP; m++) begin : g_column
-      assign high_product[axis][m] = $signed(
-          {1'b0, column_q[m][CAL_COLSUM_W-1:LOW_W]}
-      ) * $signed(
-          coef_q[axis][m]
-      );
-      assign low_product[axis][m] = $signed(
-          {1'b0, column_q[m][LOW_W-1:0]}
-      ) * $signed(
-          coef_q[axis][m]
-      );
+      logic signed [SLICE_W:0] high_upper_bits;
+      logic signed [SLICE_W:0] high_lower_bits;
+      logic signed [SLICE_W:0] low_upper_bits;
+      logic signed [SLICE_W:0] low_lower_bits;
+
+      assign high_upper_bits = {1'b0, column_q[m][LOW_W+2*SLICE_W-1:LOW_W+SLICE_W]};
+      assign high_lower_bits = {1'b0, column_q[m][LOW_W+SLICE_W-1:LOW_W]};
+      assign low_upper_bits = {1'b0, column_q[m][2*SLICE_W-1:SLICE_W]};
+      assign low_lower_bits = {1'b0, column_q[m][SLICE_W-1:0]};
+
+      assign coef_wide[axis][m] = PART_W'($signed(coef_q[axis][m]));
+      assign high_top[axis][m]   = column_q[m][CAL_COLSUM_W-1] ? coef_wide[axis][m] <<< (HIGH_W - 1) :
+          '0;
+      assign high_upper[axis][m] = high_upper_bits * $signed(coef_q[axis][m]);
+      assign high_lower[axis][m] = high_lower_bits * $signed(coef_q[axis][m]);
+      assign low_upper[axis][m] = low_upper_bits * $signed(coef_q[axis][m]);
+      assign low_lower[axis][m] = low_lower_bits * $signed(coef_q[axis][m]);
     end
   end
 
@@ -176,13 +194,19 @@ module vmt_cal_sums
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      high_product_q <= '0;
-      low_product_q  <= '0;
-      column_pair_q  <= '0;
+      high_top_q    <= '0;
+      high_upper_q  <= '0;
+      high_lower_q  <= '0;
+      low_upper_q   <= '0;
+      low_lower_q   <= '0;
+      column_pair_q <= '0;
     end else if (operand_valid_q) begin
-      high_product_q <= high_product;
-      low_product_q  <= low_product;
-      column_pair_q  <= PAIR_W'(column_q[0]) + PAIR_W'(column_q[1]);
+      high_top_q    <= high_top;
+      high_upper_q  <= high_upper;
+      high_lower_q  <= high_lower;
+      low_upper_q   <= low_upper;
+      low_lower_q   <= low_lower;
+      column_pair_q <= PAIR_W'(column_q[0]) + PAIR_W'(column_q[1]);
     end
   end
 
@@ -202,9 +226,10 @@ module vmt_cal_sums
           low_acc_q[axis][m]  <= '0;
         end else if (product_valid_q) begin
           high_acc_q[axis][m] <= (product_first_q ? '0 : high_acc_q[axis][m]) +
-              PART_ACC_W'(high_product_q[axis][m]);
+              PART_ACC_W'(high_top_q[axis][m]) + (PART_ACC_W'(high_upper_q[axis][m]) <<< SLICE_W) +
+              PART_ACC_W'(high_lower_q[axis][m]);
           low_acc_q[axis][m] <= (product_first_q ? '0 : low_acc_q[axis][m]) +
-              PART_ACC_W'(low_product_q[axis][m]);
+              (PART_ACC_W'(low_upper_q[axis][m]) <<< SLICE_W) + PART_ACC_W'(low_lower_q[axis][m]);
         end
       end
     end
