@@ -43,6 +43,16 @@ module vmt_cal_grid
   // ==========================================================================
   // Load
   // ==========================================================================
+  // Both sources are summed before the injected select, because that select
+  // reaches every grid bit late in the pop cycle and must not wait for an adder.
+  function automatic cal_cell_t cell_of(input cal_tower_t tower);
+    cal_cell_t formed;
+    formed.tower = tower;
+    formed.tsum  = CAL_TSUM_W'(tower.ecal) + CAL_TSUM_W'(tower.hcal);
+    formed.sat   = (tower.ecal == CAL_ENERGY_SAT) || (tower.hcal == CAL_ENERGY_SAT);
+    return formed;
+  endfunction
+
   grid_t load_cells;
 
   for (genvar i = 0; i < CAL_ROWS; i++) begin : g_load_row
@@ -50,17 +60,14 @@ module vmt_cal_grid
       localparam int unsigned LANE = (i / CAL_PATCH) * CAL_PATCHES + j / CAL_PATCH;
       localparam int unsigned SLOT = (i % CAL_PATCH) * CAL_PATCH + j % CAL_PATCH;
 
-      cal_tower_t source;
-      cal_tower_t tower;
+      cal_cell_t link_cell;
+      cal_cell_t spy_cell;
+      logic      tower_on;
 
-      assign source = align_grid_xing.injected ? spy_grid_lanes[LANE].towers[SLOT] :
-                                                 align_grid_lanes[LANE].towers[SLOT];
-      assign tower = (regs_grid_lane_en[LANE] && !regs_grid_tower_mask[i*CAL_COLS+j]) ? source : '0;
-
-      assign load_cells[i][j].tower = tower;
-      assign load_cells[i][j].tsum = CAL_TSUM_W'(tower.ecal) + CAL_TSUM_W'(tower.hcal);
-      assign load_cells[i][j].sat = (tower.ecal == CAL_ENERGY_SAT) ||
-          (tower.hcal == CAL_ENERGY_SAT);
+      assign link_cell = cell_of(align_grid_lanes[LANE].towers[SLOT]);
+      assign spy_cell = cell_of(spy_grid_lanes[LANE].towers[SLOT]);
+      assign tower_on = regs_grid_lane_en[LANE] && !regs_grid_tower_mask[i*CAL_COLS+j];
+      assign load_cells[i][j] = !tower_on ? '0 : align_grid_xing.injected ? spy_cell : link_cell;
     end
   end
 
