@@ -187,6 +187,7 @@ CAL_KNOWN    := dv/cal/known_issues.txt
 CAL_UNITS    := $(sort $(notdir $(wildcard dv/cal/unit/*)))
 CAL_TESTS    := $(basename $(notdir $(sort $(wildcard dv/cal/tb/test_cal_*.py))))
 CAL_RESULTS  := $(foreach u,$(CAL_UNITS),$(BUILD)/cal/unit/$(u)/results.xml) \
+                $(BUILD)/cal/unit/sort_jet/results.xml \
                 $(foreach t,$(CAL_TESTS),$(BUILD)/cal/top/$(t)/results.xml)
 
 .PHONY: cal-ci cal-lint cal-test cal-test-model cal-elab cal-synth cal-mutants cal-coverage
@@ -222,6 +223,10 @@ $(BUILD)/cal/sim/top.f: $(CAL_RTL_F) $(CAL_RTL_SRCS) $(MACROS) $(CAL_CHECKERS)
 .SECONDEXPANSION:
 $(BUILD)/cal/unit/%/results.xml: dv/cal/unit/%/files.f $$(wildcard dv/cal/unit/$$*/*.py) $(CAL_RTL_SRCS) $(CAL_CHECKERS)
 	$(call cocotb_run,$(BUILD)/cal/unit/$*,dv/cal/unit/$*/files.f,vmt_cal_$*,test_$*,$(ROOT)/dv/cal/unit/$*:$(CAL_PYPATH),$(SEED))
+
+# the sorter again with the jet finder's parameters
+$(BUILD)/cal/unit/sort_jet/results.xml: dv/cal/unit/sort/files_jet.f dv/cal/unit/sort/files.f $(wildcard dv/cal/unit/sort/*.py) $(CAL_RTL_SRCS) $(CAL_CHECKERS)
+	$(call cocotb_run,$(BUILD)/cal/unit/sort_jet,dv/cal/unit/sort/files_jet.f,vmt_cal_sort,test_sort,$(ROOT)/dv/cal/unit/sort:$(CAL_PYPATH),$(SEED))
 
 $(BUILD)/cal/top/%/results.xml: dv/cal/tb/%.py $(BUILD)/cal/sim/top.f $(wildcard dv/cal/tb/*.py) $(wildcard dv/cal/model/*.py)
 	$(call cocotb_run,$(BUILD)/cal/top/$*,$(BUILD)/cal/sim/top.f,$(CAL_TOP),$*,$(CAL_PYPATH),$(SEED))
