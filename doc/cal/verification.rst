@@ -4,9 +4,9 @@
    Test plan of Vagos-CJT
    ===========================================================================
 
-==================
+===================
 Vagos-CJT test plan
-==================
+===================
 
 1 Design
 ========
