@@ -190,9 +190,9 @@ CAL_RESULTS  := $(foreach u,$(CAL_UNITS),$(BUILD)/cal/unit/$(u)/results.xml) \
                 $(BUILD)/cal/unit/sort_jet/results.xml \
                 $(foreach t,$(CAL_TESTS),$(BUILD)/cal/top/$(t)/results.xml)
 
-.PHONY: cal-ci cal-lint cal-test cal-test-model cal-elab cal-synth cal-mutants cal-coverage
+.PHONY: cal-ci cal-lint cal-test cal-test-model cal-elab cal-formal cal-synth cal-mutants cal-coverage
 
-cal-ci: cal-lint cal-test cal-elab
+cal-ci: cal-lint cal-test cal-elab cal-formal
 
 cal-lint: $(BUILD)/cal/lint/done
 
@@ -240,6 +240,13 @@ CAL_MUTANT_JOBS ?= 4
 
 cal-mutants:
 	$(PYTHON) dv/mutants/run.py --table dv/cal/mutants/mutants.tsv --jobs $(CAL_MUTANT_JOBS)
+
+CAL_PROOFS := $(basename $(notdir $(sort $(wildcard formal/cal/mutants/*.sby))))
+
+cal-formal:
+	@mkdir -p $(BUILD)/cal/formal
+	for proof in $(CAL_PROOFS); do \
+	  sby -f --prefix $(BUILD)/cal/formal/$$proof formal/cal/mutants/$$proof.sby || exit 1; done
 
 cal-synth:
 	@mkdir -p $(BUILD)/cal/synth
