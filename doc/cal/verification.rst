@@ -50,6 +50,7 @@ The testbench files are listed in the following table.
    dv/cal/unit/<unit>/              unit benches of align, egamma, jet and sort
    dv/checkers/vmt_cal_*_chk.sv     bound checkers, one per unit
    dv/cal/mutants/mutants.tsv       deliberate test bugs and their killing tests
+   formal/cal/mutants/              equivalence proofs of the surviving test bugs
    ===============================  ==================================================
 
 1.2 Stimulus
@@ -105,6 +106,10 @@ state of every flop.
    test_cal_reset      reset from a random state, a reset in mid-traffic and in
                        mid-frame, short reset pulses, and an APB access and lane
                        words in the first cycle after release
+   test_cal_apb        back-to-back reads and writes without wait states, refused
+                       writes, each test stopped by a watchdog of 4,000 cycles
+   test_cal_hunting    a commit of a new RESTART_ID that applies in the cycle a
+                       lane takes the marker of that identifier
    ==================  ==============================================================
 
 The unit benches are listed in the following table.
