@@ -554,7 +554,11 @@ COMMIT_PENDING clears when the commit applies.
 
 A commit and the start of a recovery may meet at one pop: the commit applies
 to that pop whatever its sync result. A discarded pop takes a pending commit
-like any other pop.
+like any other pop. A restart pop that takes a commit gets the identifier and
+the sync check of its own bank's RESTART_ID, while the markers it was waiting
+for were chosen by the active bank, so a commit that changes bit 0 of
+RESTART_ID during the restart wait makes that pop an error and recovery starts
+again.
 
 11 Spy and injection
 ====================
