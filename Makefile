@@ -192,7 +192,7 @@ CAL_RESULTS  := $(foreach u,$(CAL_UNITS),$(BUILD)/cal/unit/$(u)/results.xml) \
 
 .PHONY: cal-ci cal-lint cal-test cal-test-model cal-elab cal-formal cal-synth cal-mutants cal-coverage
 
-cal-ci: cal-lint cal-test cal-elab cal-formal
+cal-ci: cal-lint cal-test cal-elab cal-formal cal-mutants
 
 cal-lint: $(BUILD)/cal/lint/done
 
