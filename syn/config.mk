@@ -46,6 +46,11 @@ export PLACE_DENSITY     = 0.60
 export TNS_END_PERCENT   = 100
 export HOLD_SLACK_MARGIN = 0
 
+# The reset release is timed from clock tree synthesis on, after placement has
+# buffered the reset net, so that the later repairs size that tree for
+# recovery and removal.
+export PRE_CTS_TCL       = $(dir $(DESIGN_CONFIG))vmt_reset.sdc
+
 # ----------------------------------------------------------------------------
 # Reports
 # ----------------------------------------------------------------------------

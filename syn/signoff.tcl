@@ -1,6 +1,6 @@
 # ============================================================================
 # signoff.tcl
-# Corner slacks, routed nets and DRC of the unit
+# Corner slacks, reset timing, routed nets and DRC of the unit
 # ============================================================================
 
 set report_file [open $::env(REPORTS_DIR)/6_signoff.rpt w]
@@ -15,6 +15,26 @@ foreach corner $::env(CORNERS) {
     > $::env(REPORTS_DIR)/6_signoff_setup_$corner.rpt
   report_checks -path_delay min -corner $corner -format full -digits 1 \
     > $::env(REPORTS_DIR)/6_signoff_hold_$corner.rpt
+}
+
+# ----------------------------------------------------------------------------
+# Reset release at each corner
+# ----------------------------------------------------------------------------
+# A unit without a reset path writes no figure, which the layout check refuses.
+proc reset_slack {path_delay corner} {
+  set paths [find_timing_paths -from [get_ports rst_n] -to [all_registers -async_pins] \
+    -path_delay $path_delay -corner $corner -sort_by_slack]
+  if {[llength $paths] == 0} {
+    return "none"
+  }
+  return [format "%10.1f" [get_property [lindex $paths 0] slack]]
+}
+
+foreach corner $::env(CORNERS) {
+  puts $report_file [format "recovery %-2s %s" $corner [reset_slack max $corner]]
+  puts $report_file [format "removal  %-2s %s" $corner [reset_slack min $corner]]
+  report_checks -from [get_ports rst_n] -to [all_registers -async_pins] -path_delay min_max \
+    -corner $corner -format full -digits 1 > $::env(REPORTS_DIR)/6_signoff_reset_$corner.rpt
 }
 
 # ----------------------------------------------------------------------------

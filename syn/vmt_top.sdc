@@ -33,10 +33,12 @@ set_output_delay -max 500 -clock clk_virtual [all_outputs]
 set_output_delay -min 50  -clock clk_virtual [all_outputs]
 
 # ----------------------------------------------------------------------------
-# Exceptions
+# Reset
 # ----------------------------------------------------------------------------
 
-# The reset is asserted asynchronously and released through the reset
-# synchronizer, so only its synchronized copy is timed at the top. A unit laid
-# out alone receives that copy on rst_n and is not timed for its release.
-set_false_path -from [get_ports rst_n]
+# At the top, rst_n enters only the reset synchronizer, whose assertion is
+# asynchronous. A unit top receives the synchronized release on rst_n instead,
+# which syn/vmt_reset.sdc times once the reset tree has been buffered.
+if {[llength [get_cells -quiet u_reset_sync*]] > 0} {
+  set_false_path -from [get_ports rst_n]
+}
