@@ -9,9 +9,11 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-SIGNOFF_KEYS = tuple(f"{check} {corner}" for corner in CORNERS for check in ("setup", "hold")) + (
+CHECKS = ("setup", "hold", "recovery", "removal")
+SIGNOFF_KEYS = tuple(f"{check} {corner}" for corner in CORNERS for check in CHECKS) + (
     "nets routed", "nets unrouted", "cells", "area")
-SIGNOFF_LINE = re.compile(r"^(setup|hold|nets|cells|area)\s*(WC|BC|routed|unrouted)?\s+(-?[\d.]+)$")
+SIGNOFF_LINE = re.compile(
+    r"^(setup|hold|recovery|removal|nets|cells|area)\s*(WC|BC|routed|unrouted)?\s+(-?[\d.]+)$")
 DRC_LINE = re.compile(r"^(violation type:|\s*srcs:|\s*congestion information:|\s*bbox = |\s*comment:)")
 VERDICT = re.compile(r"Verdict: (\S+) \(exit (\d+)\)")
 
@@ -87,7 +89,7 @@ def check_unit(root, unit):
 
     faults = []
     for corner in CORNERS:
-        for check in ("setup", "hold"):
+        for check in CHECKS:
             slack = values[f"{check} {corner}"]
             if slack < 0:
                 faults.append(f"{check} slack {slack:.1f} ps at {corner}")
@@ -100,8 +102,8 @@ def check_unit(root, unit):
     if code != 0:
         faults.append(f"equivalence {verdict} (exit {code})")
 
-    row = (f"{unit:<11} {values['cells']:>8.0f} {values['area']:>9.1f} "
-           f"{values['setup WC']:>8.1f} {values['hold WC']:>8.1f} {values['hold BC']:>8.1f} "
+    slacks = " ".join(f"{values[f'{check} {corner}']:>8.1f}" for check in CHECKS for corner in CORNERS)
+    row = (f"{unit:<11} {values['cells']:>8.0f} {values['area']:>9.1f} {slacks} "
            f"{max(route_drc, final_drc):>4d} {values['nets routed']:>8.0f} {values['nets unrouted']:>5.0f}  {verdict}")
     return row, faults
 
@@ -109,7 +111,8 @@ def check_unit(root, unit):
 def main():
     root = Path(sys.argv[1])
     units = sys.argv[2:]
-    lines = ["unit           cells  area um2  setup WC  hold WC  hold BC  DRC   routed unrtd  equivalence"]
+    slack_heads = " ".join(f"{f'{check[:5]} {corner}':>8}" for check in CHECKS for corner in CORNERS)
+    lines = [f"unit           cells  area um2 {slack_heads}  DRC   routed unrtd  equivalence"]
     failed = False
     for unit in units:
         try:
