@@ -13,6 +13,8 @@ rtl/vmt_gather_rx.sv
 rtl/vmt_gather.sv
 rtl/vmt_pt_lut.sv
 rtl/vmt_track_m1_search.sv
+rtl/vmt_track_field.sv
+rtl/vmt_track_top_two.sv
 rtl/vmt_track_engine.sv
 rtl/vmt_track_pool.sv
 rtl/vmt_decision_queue.sv

@@ -74,17 +74,6 @@ module vmt_track_engine
     return (ref_index < 5) ? ref_index : ref_index + 1;
   endfunction
 
-  function automatic logic in_field(input dx_t diff, input logic [LIM_W-1:0] limit);
-    dx_t limit_s;
-    limit_s = dx_t'(limit);
-    return (diff <= limit_s) && (diff >= -limit_s);
-  endfunction
-
-  // base + step - limit - 1 < 0 and base + step + limit >= 0
-  function automatic logic in_reach(input dx_t reach_high, input dx_t reach_low);
-    return reach_high[DX_W-1] && !reach_low[DX_W-1];
-  endfunction
-
   // With q = floor((base + 2^(r+1)) / 2^(r+2)), column c has
   // base + (2c+1) * 2^(r+1) < 0 exactly when c + q < 0
   function automatic logic [PADS_SMALL-1:0] below_mask(input dx_t coarse);
@@ -104,26 +93,13 @@ module vmt_track_engine
   endfunction
 
   // (2c+1) * 2^r under a one-hot r
-  function automatic bound_t step_at(input int unsigned column, input logic [NUM_SCALES-1:0] scale);
+  function automatic bound_t column_step(input int unsigned column,
+                                         input logic [NUM_SCALES-1:0] scale);
     bound_t value;
     value = '0;
     for (int region = 0; region < NUM_SCALES; region++) begin
       if (scale[region]) begin
         value = value | (bound_t'(2 * column + 1) <<< region);
-      end
-    end
-    return value;
-  endfunction
-
-  // step_at - 1 with the decrement folded into the constants, since the scale
-  // is one-hot
-  function automatic bound_t step_less_at(input int unsigned column,
-                                          input logic [NUM_SCALES-1:0] scale);
-    bound_t value;
-    value = '0;
-    for (int region = 0; region < NUM_SCALES; region++) begin
-      if (scale[region]) begin
-        value = value | ((bound_t'(2 * column + 1) <<< region) - bound_t'(1));
       end
     end
     return value;
@@ -151,7 +127,7 @@ module vmt_track_engine
   endfunction
 
   // centre step (2c+1) * 2^shift
-  function automatic dx_t pad_step(input int unsigned column, input logic [2:0] shift);
+  function automatic dx_t centre_step(input int unsigned column, input logic [2:0] shift);
     return dx_t'(2 * column + 1) <<< shift;
   endfunction
 
@@ -298,28 +274,10 @@ module vmt_track_engine
     end
   end
 
-  // Field edges of the M2, M4 and M5 columns and of the M1 and M2 rows, as
-  // step - limit - 1 (the step plus the inverted limit) and step + limit.
-  // Stage 2 then tests each edge with the sign of one sum against the seed
-  // base. The regions are copied here once more for the remaining shifters,
-  // to keep the fanout of each copy low.
-  logic                                                 bounds_load;
-  bound_t [PADS_SMALL-1:0]                              m2_bound_high;
-  bound_t [PADS_SMALL-1:0]                              m2_bound_low;
-  bound_t [           1:0]                              m2_row_high;
-  bound_t [           1:0]                              m2_row_low;
-  bound_t [           7:0]                              m4_bound_high;
-  bound_t [           7:0]                              m4_bound_low;
-  bound_t [           7:0]                              m5_bound_high;
-  bound_t [           7:0]                              m5_bound_low;
-  bound_t [PADS_SMALL-1:0]                              m2_step_less;
-  bound_t [NUM_M1_WIN-1:0][           1:0]              m1_row_high;
-  bound_t [NUM_M1_WIN-1:0][           1:0]              m1_row_low;
-  logic   [NUM_M1_WIN-1:0][PADS_SMALL-1:0][X_TOP_W-1:0] m1_x_top;
-  logic   [  REGION_W-1:0]                              m2_region;
-  logic   [  REGION_W-1:0]                              m4_region;
-  logic   [  REGION_W-1:0]                              m5_region;
-
+  // The M1 centre tops are registered the cycle after the load, beside the
+  // field edges of the field stage.
+  logic                                               bounds_load;
+  logic [NUM_M1_WIN-1:0][PADS_SMALL-1:0][X_TOP_W-1:0] m1_x_top;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -331,40 +289,10 @@ module vmt_track_engine
 
   always_ff @(posedge clk) begin
     if (bounds_load) begin
-      m2_region <= cand_geo[REF_M2].region;
-      m4_region <= cand_geo[geo_of_ref(REF_M4)].region;
-      m5_region <= cand_geo[geo_of_ref(REF_M5)].region;
-      for (int col = 0; col < PADS_SMALL; col++) begin
-        m2_step_less[col]  <= step_less_at(col, m2_scale);
-        m2_bound_high[col] <= step_at(col, m2_scale) + ~bound_t'(m2_limit_x);
-        m2_bound_low[col]  <= step_at(col, m2_scale) + bound_t'(m2_limit_x);
-      end
-      for (int row = 0; row < 2; row++) begin
-        m2_row_high[row] <= bound_t'(pad_step(
-            row, 3'(cand_geo[REF_M2].region)
-        )) + ~bound_t'(m2_limit_y);
-        m2_row_low[row] <= bound_t'(pad_step(
-            row, 3'(cand_geo[REF_M2].region)
-        )) + bound_t'(m2_limit_y);
-      end
       for (int win = 0; win < NUM_M1_WIN; win++) begin
-        for (int row = 0; row < 2; row++) begin
-          m1_row_high[win][row] <= bound_t'(pad_step(
-              row, 3'(cand_geo[win].region)
-          )) + ~bound_t'(m1_limit_y);
-          m1_row_low[win][row] <= bound_t'(pad_step(
-              row, 3'(cand_geo[win].region)
-          )) + bound_t'(m1_limit_y);
-        end
         for (int col = 0; col < PADS_SMALL; col++) begin
-          m1_x_top[win][col] <= centre_top(cand_geo[win].ox, step_at(col, m1_scale[win]));
+          m1_x_top[win][col] <= centre_top(cand_geo[win].ox, column_step(col, m1_scale[win]));
         end
-      end
-      for (int col = 0; col < 8; col++) begin
-        m4_bound_high[col] <= (step_at(col, m4_scale) <<< 1) + ~bound_t'(m4_limit_x);
-        m4_bound_low[col]  <= (step_at(col, m4_scale) <<< 1) + bound_t'(m4_limit_x);
-        m5_bound_high[col] <= (step_at(col, m5_scale) <<< 1) + ~bound_t'(m5_limit_x);
-        m5_bound_low[col]  <= (step_at(col, m5_scale) <<< 1) + bound_t'(m5_limit_x);
       end
     end
   end
@@ -399,12 +327,12 @@ module vmt_track_engine
   assign load_bit = encode16(lowest16(pool_eng_cand.m3_pads));
 
   always_ff @(posedge clk) begin
-    next_step_x <= pad_step(
+    next_step_x <= centre_step(
         0, 3'(cand_geo[GEO_M3].region) + 3'd1
     ) + (dx_t'(next_bit[2:0]) <<< (3'(cand_geo[GEO_M3].region) + 3'd2));
     next_step_y <= next_bit[3] ? (dx_t'(3) <<< cand_geo[GEO_M3].region)
                                : (dx_t'(1) <<< cand_geo[GEO_M3].region);
-    load_step_x <= pad_step(
+    load_step_x <= centre_step(
         0, 3'(load_region) + 3'd1
     ) + (dx_t'(load_bit[2:0]) <<< (3'(load_region) + 3'd2));
     load_step_y <= load_bit[3] ? (dx_t'(3) <<< load_region) : (dx_t'(1) <<< load_region);
@@ -445,80 +373,60 @@ module vmt_track_engine
   // ==========================================================================
   // Stage 2: M4, M5 and M2 fields, M1 rows
   // ==========================================================================
-  logic [           1:0]      m4_row_ok;
-  logic [           1:0]      m5_row_ok;
-  logic [           1:0]      m2_row_ok;
-  logic [           7:0]      m4_col_ok;
-  logic [           7:0]      m5_col_ok;
-  dx_t                        m2_scaled;
-  logic [PADS_SMALL-1:0]      m2_left;
-  logic [PADS_SMALL-1:0]      m2_right;
-  logic [NUM_M1_WIN-1:0][1:0] m1_row_ok;
-  logic                       m4_found;
-  logic                       m5_found;
+  logic                                valid_s3;
+  logic                                last_s3;
+  logic                                outer_ok_s3;
+  logic [PADS_SMALL-1:0]               m2_left_s3;
+  logic [PADS_SMALL-1:0]               m2_right_s3;
+  dx_t                                 m2_scaled_s3;
+  logic [NUM_M1_WIN-1:0][         1:0] m1_row_ok_s3;
+  dx_t  [NUM_M1_WIN-1:0]               m1_pre_s3;
+  dx_t                                 m2_pre7_s3;
+  logic [NUM_M1_WIN-1:0][REGION_W-1:0] m1_region;
 
-  logic                       valid_s3;
-  logic                       last_s3;
-  logic                       outer_ok_s3;
-  logic [PADS_SMALL-1:0]      m2_left_s3;
-  logic [PADS_SMALL-1:0]      m2_right_s3;
-  dx_t                        m2_scaled_s3;
-  logic [NUM_M1_WIN-1:0][1:0] m1_row_ok_s3;
-  dx_t  [NUM_M1_WIN-1:0]      m1_pre_s3;
-  dx_t                        m2_pre7_s3;
-
-  for (genvar row = 0; row < 2; row++) begin : g_row
-    dx_t m2_reach_high;
-    dx_t m2_reach_low;
-    assign m4_row_ok[row] = in_field(base_y_s2[REF_M4] + pad_step(row, 3'(m4_region)), m4_limit_y);
-    assign m5_row_ok[row] = in_field(base_y_s2[REF_M5] + pad_step(row, 3'(m5_region)), m5_limit_y);
-    assign m2_reach_high  = base_y_s2[REF_M2] + dx_t'(m2_row_high[row]);
-    assign m2_reach_low   = base_y_s2[REF_M2] + dx_t'(m2_row_low[row]);
-    assign m2_row_ok[row] = in_reach(m2_reach_high, m2_reach_low);
-    for (genvar win = 0; win < NUM_M1_WIN; win++) begin : g_m1
-      dx_t m1_reach_high;
-      dx_t m1_reach_low;
-      assign m1_reach_high = base_y_s2[win] + dx_t'(m1_row_high[win][row]);
-      assign m1_reach_low = base_y_s2[win] + dx_t'(m1_row_low[win][row]);
-      assign m1_row_ok[win][row] = in_reach(m1_reach_high, m1_reach_low);
-    end
+  for (genvar win = 0; win < NUM_M1_WIN; win++) begin : g_m1_region
+    assign m1_region[win] = cand_geo[win].region;
   end
 
-  for (genvar col = 0; col < 8; col++) begin : g_small_col
-    dx_t m4_reach_high;
-    dx_t m4_reach_low;
-    dx_t m5_reach_high;
-    dx_t m5_reach_low;
-    assign m4_reach_high  = base_x_s2[REF_M4] + dx_t'(m4_bound_high[col]);
-    assign m4_reach_low   = base_x_s2[REF_M4] + dx_t'(m4_bound_low[col]);
-    assign m5_reach_high  = base_x_s2[REF_M5] + dx_t'(m5_bound_high[col]);
-    assign m5_reach_low   = base_x_s2[REF_M5] + dx_t'(m5_bound_low[col]);
-    assign m4_col_ok[col] = in_reach(m4_reach_high, m4_reach_low);
-    assign m5_col_ok[col] = in_reach(m5_reach_high, m5_reach_low);
-  end
-
-  assign m4_found = |((cand_m4_pads[7:0] & m4_col_ok & {8{m4_row_ok[0]}})
-                    | (cand_m4_pads[15:8] & m4_col_ok & {8{m4_row_ok[1]}}));
-  assign m5_found = |((cand_m5_pads[7:0] & m5_col_ok & {8{m5_row_ok[0]}})
-                    | (cand_m5_pads[15:8] & m5_col_ok & {8{m5_row_ok[1]}}));
-
-  // M2 columns, left at or below the seed and right above it
-  assign m2_scaled = base_x_s2[REF_M2] >>> m2_region;
-
-  for (genvar col = 0; col < PADS_SMALL; col++) begin : g_m2_col
-    dx_t  reach_high;
-    dx_t  reach_low;
-    dx_t  below;
-    logic hit;
-    assign reach_high = base_x_s2[REF_M2] + dx_t'(m2_bound_high[col]);
-    assign reach_low = base_x_s2[REF_M2] + dx_t'(m2_bound_low[col]);
-    assign below = base_x_s2[REF_M2] + dx_t'(m2_step_less[col]);
-    assign hit = in_reach(
-        reach_high, reach_low
-    ) && ((cand_m2_pads[col] && m2_row_ok[0]) || (cand_m2_pads[16+col] && m2_row_ok[1]));
-    assign m2_left[col] = hit && below[DX_W-1];
-    assign m2_right[col] = hit && !below[DX_W-1];
-  end
+  vmt_track_field #(
+      .NUM_SCALES(NUM_SCALES),
+      .DX_W      (DX_W),
+      .LIM_W     (LIM_W),
+      .NUM_REF   (NUM_REF),
+      .REF_M2    (REF_M2),
+      .REF_M4    (REF_M4),
+      .REF_M5    (REF_M5)
+  ) u_field (
+      .clk               (clk),
+      .eng_fld_load      (bounds_load),
+      .eng_fld_m2_limit_x(m2_limit_x),
+      .eng_fld_m4_limit_x(m4_limit_x),
+      .eng_fld_m5_limit_x(m5_limit_x),
+      .eng_fld_m1_limit_y(m1_limit_y),
+      .eng_fld_m2_limit_y(m2_limit_y),
+      .eng_fld_m4_limit_y(m4_limit_y),
+      .eng_fld_m5_limit_y(m5_limit_y),
+      .eng_fld_m2_scale  (m2_scale),
+      .eng_fld_m4_scale  (m4_scale),
+      .eng_fld_m5_scale  (m5_scale),
+      .eng_fld_m1_region (m1_region),
+      .eng_fld_m2_region (cand_geo[REF_M2].region),
+      .eng_fld_m4_region (cand_geo[geo_of_ref(REF_M4)].region),
+      .eng_fld_m5_region (cand_geo[geo_of_ref(REF_M5)].region),
+      .eng_fld_m2_pads   (cand_m2_pads),
+      .eng_fld_m4_pads   (cand_m4_pads),
+      .eng_fld_m5_pads   (cand_m5_pads),
+      .eng_fld_valid     (valid_s2),
+      .eng_fld_base_x    (base_x_s2),
+      .eng_fld_base_y    (base_y_s2),
+      .fld_eng_outer_ok  (outer_ok_s3),
+      .fld_eng_m2_left   (m2_left_s3),
+      .fld_eng_m2_right  (m2_right_s3),
+      .fld_eng_m2_scaled (m2_scaled_s3),
+      .fld_eng_m1_row_ok (m1_row_ok_s3),
+      .fld_eng_m1_pre    (m1_pre_s3),
+      .fld_eng_m2_pre7   (m2_pre7_s3)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -527,20 +435,6 @@ module vmt_track_engine
     end else begin
       valid_s3 <= valid_s2 && !abort_hit;
       last_s3  <= last_s2;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s2) begin
-      outer_ok_s3  <= m4_found && m5_found;
-      m2_left_s3   <= m2_left;
-      m2_right_s3  <= m2_right;
-      m2_scaled_s3 <= m2_scaled;
-      m1_row_ok_s3 <= m1_row_ok;
-      m2_pre7_s3   <= (base_x_s2[REF_M2] <<< 3) - base_x_s2[REF_M2];
-      for (int win = 0; win < NUM_M1_WIN; win++) begin
-        m1_pre_s3[win] <= (base_x_s2[win] <<< 1) - (base_x_s2[REF_M2] <<< 3) - base_x_s2[REF_M2];
-      end
     end
   end
 
@@ -812,52 +706,23 @@ module vmt_track_engine
   // ==========================================================================
   // The last seed's merge goes straight to the pool arbiter, so a granted
   // result leaves one cycle after its last table read.
-  logic [    PT_W-1:0] top_first;
-  logic [    PT_W-1:0] top_second;
-  logic [TRACKS_W-1:0] track_count;
-  logic [    PT_W-1:0] next_first;
-  logic [    PT_W-1:0] next_second;
-  logic [TRACKS_W-1:0] next_count;
-  logic                merge;
+  logic merge;
 
   assign merge = valid_s8 && track_s8;
   assign result_last = valid_s8 && last_s8;
 
-  always_comb begin
-    next_first  = top_first;
-    next_second = top_second;
-    next_count  = track_count;
-    if (merge) begin
-      next_count = track_count + TRACKS_W'(1);
-      if (lut_eng_pt > top_first) begin
-        next_first  = lut_eng_pt;
-        next_second = top_first;
-      end else if (lut_eng_pt > top_second) begin
-        next_second = lut_eng_pt;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      top_first   <= '0;
-      top_second  <= '0;
-      track_count <= '0;
-    end else if (pool_eng_load) begin
-      top_first   <= '0;
-      top_second  <= '0;
-      track_count <= '0;
-    end else if (merge) begin
-      top_first   <= next_first;
-      top_second  <= next_second;
-      track_count <= next_count;
-    end
-  end
+  vmt_track_top_two u_top_two (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .eng_top_clear (pool_eng_load),
+      .eng_top_merge (merge),
+      .eng_top_pt    (lut_eng_pt),
+      .top_eng_first (eng_pool_result.pt1),
+      .top_eng_second(eng_pool_result.pt2),
+      .top_eng_count (eng_pool_result.tracks)
+  );
 
   assign eng_pool_result_valid = (result_pending || result_last) && !abort_hit;
   assign eng_pool_result.id = cand_id;
-  assign eng_pool_result.pt1 = next_first;
-  assign eng_pool_result.pt2 = next_second;
-  assign eng_pool_result.tracks = next_count;
 
 endmodule
