@@ -45,7 +45,7 @@ module vmt_align
   localparam int unsigned FIFO_COUNT_W = $clog2(LANE_FIFO_DEPTH) + 1;
   localparam int unsigned PHASE_W = $clog2(CYCLES_PER_XING);
   localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(CYCLES_PER_XING - 1);
-  localparam int unsigned WAIT_W = $clog2(START_WAIT);
+  localparam int unsigned WAIT_W = $clog2(START_WAIT - 1);
   localparam logic [WAIT_W-1:0] WAIT_LAST = WAIT_W'(START_WAIT - 2);
   localparam logic [NUM_IDS-1:0] WINDOW_BASE = {
     {(NUM_IDS - RESTART_WINDOW) {1'b0}}, {RESTART_WINDOW{1'b1}}
@@ -589,21 +589,35 @@ module vmt_align
   // window was built from the RESTART_ID in force when the wait began.
   assign align_regs_commit_ok = (stopped && !in_wait) || next_pop;
 
+  logic                 status_reading_q;
+  logic                 status_hunting_q;
+  logic [NUM_LANES-1:0] status_not_ready_q;
+  logic [NUM_LANES-1:0] status_lane_err_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      align_regs_status <= '0;
+      status_reading_q   <= 1'b0;
+      status_hunting_q   <= 1'b0;
+      status_not_ready_q <= '0;
+      status_lane_err_q  <= '0;
     end else begin
-      align_regs_status.reading <= (state_d == ST_READ) || (state_d == ST_INJECT);
-      align_regs_status.hunting <= (state_d == ST_HUNT) || (state_d == ST_WAIT);
-      align_regs_status.lane_not_ready <= fifo_empty | ({NUM_LANES{in_hunt || in_wait}} &
-          ~head_marker);
+      status_reading_q   <= (state_d == ST_READ) || (state_d == ST_INJECT);
+      status_hunting_q   <= (state_d == ST_HUNT) || (state_d == ST_WAIT);
+      status_not_ready_q <= fifo_empty | ({NUM_LANES{in_hunt || in_wait}} & ~head_marker);
       if (sync_error) begin
-        align_regs_status.lane_err <= lane_error;
-      end
-      if (broadcast) begin
-        align_regs_status.last_id <= xing_id;
+        status_lane_err_q <= lane_error;
       end
     end
+  end
+
+  // The last identifier is that of the last broadcast word, so it is read
+  // from the crossing register rather than held twice.
+  always_comb begin
+    align_regs_status.reading        = status_reading_q;
+    align_regs_status.hunting        = status_hunting_q;
+    align_regs_status.lane_not_ready = status_not_ready_q;
+    align_regs_status.lane_err       = status_lane_err_q;
+    align_regs_status.last_id        = align_all_xing.id;
   end
 
 endmodule
