@@ -25,7 +25,8 @@ the free-running cycle stamp ``now``.
    candidate dispatcher         vmt_dispatch
    pad-map gatherer             vmt_gather
    tracking pool                vmt_track_pool, vmt_track_engine,
-                                vmt_track_m1_search, vmt_pt_lut
+                                vmt_track_field, vmt_track_m1_search,
+                                vmt_track_top_two, vmt_pt_lut
    decision builder             vmt_decision
    control and spy              vmt_regs, vmt_spy
    ===========================  ==============================================
@@ -223,6 +224,11 @@ looked up in cycle s + 6, and its pT value is merged in cycle s + 7.
    7      pT lookup in the engine's slot
    8      top two and track count, result to the arbiter with the last seed
    =====  ====================================================================
+
+The engine keeps the candidate registers, the seed issue and the stage flags.
+The field edge tables and stage 2 are placed in ``vmt_track_field``, the
+search of stages 5 and 6 in ``vmt_track_m1_search`` and the merge of stage 8
+in ``vmt_track_top_two``.
 
 Everything that depends only on the candidate is registered ahead of the
 seeds, to keep the shifters and the field limits off the seed paths. The field
