@@ -245,6 +245,8 @@ module vmt_track_engine
   logic [NUM_M1_WIN-1:0][           2:0] m1_split_shift;  // r + 2
   logic [NUM_M1_WIN-1:0][      FINE_W:0] m1_round;  // 2^(r+1)
   logic [NUM_SCALES-1:0]                 m2_scale;
+  (* keep *)
+  logic [NUM_SCALES-1:0]                 m2_edge_scale;  // copy for the field edges
   logic [NUM_SCALES-1:0]                 m4_scale;
   logic [NUM_SCALES-1:0]                 m5_scale;
   logic [           2:0]                 offset_shift;  // r3 + 2
@@ -262,6 +264,10 @@ module vmt_track_engine
       m4_limit_y <= LIM_W'(pool_eng_foi_y[FOI_M4]) << load_region;
       m5_limit_y <= LIM_W'(pool_eng_foi_y[FOI_M5]) << load_region;
       m2_scale <= NUM_SCALES'(1) << pool_eng_cand.geo[REF_M2].region;
+      // The field edges read a copy of their own, which halves the load on
+      // each copy so that the edges settle in the cycle after the load. The
+      // copy is marked keep, or synthesis would join it with m2_scale.
+      m2_edge_scale <= NUM_SCALES'(1) << pool_eng_cand.geo[REF_M2].region;
       m4_scale <= NUM_SCALES'(1) << pool_eng_cand.geo[geo_of_ref(REF_M4)].region;
       m5_scale <= NUM_SCALES'(1) << pool_eng_cand.geo[geo_of_ref(REF_M5)].region;
       offset_shift <= 3'(load_region) + 3'd2;
@@ -406,7 +412,7 @@ module vmt_track_engine
       .eng_fld_m2_limit_y(m2_limit_y),
       .eng_fld_m4_limit_y(m4_limit_y),
       .eng_fld_m5_limit_y(m5_limit_y),
-      .eng_fld_m2_scale  (m2_scale),
+      .eng_fld_m2_scale  (m2_edge_scale),
       .eng_fld_m4_scale  (m4_scale),
       .eng_fld_m5_scale  (m5_scale),
       .eng_fld_m1_region (m1_region),
