@@ -63,11 +63,11 @@ def count_drc(path):
     return count
 
 
-def read_equivalence(unit_dir):
-    rc_file = unit_dir / "eq.rc"
-    out_file = unit_dir / "eq.out"
+def read_job(unit_dir, job):
+    rc_file = unit_dir / f"{job}.rc"
+    out_file = unit_dir / f"{job}.out"
     if not rc_file.is_file() or not out_file.is_file():
-        raise ReportError(f"equivalence result missing in {unit_dir}")
+        raise ReportError(f"result of {job} missing in {unit_dir}")
     code = int(rc_file.read_text().strip())
     verdicts = VERDICT.findall(out_file.read_text())
     if not verdicts:
@@ -76,6 +76,24 @@ def read_equivalence(unit_dir):
     if int(verdict_code) != code:
         raise ReportError(f"verdict exit {verdict_code} differs from exit code {code}")
     return verdict, code
+
+
+# A unit proved in parts has one job for its top, with the parts as boxes, and
+# one eq_PART job for each part. Every job must pass.
+def read_equivalence(unit_dir):
+    jobs = sorted(path.stem for path in unit_dir.glob("eq*.yaml"))
+    if "eq" not in jobs:
+        raise ReportError(f"equivalence job missing in {unit_dir}")
+    results = [(job, *read_job(unit_dir, job)) for job in jobs]
+    failed = [(job, verdict, code) for job, verdict, code in results if code != 0]
+    if failed:
+        job, verdict, code = failed[0]
+        return verdict if len(jobs) == 1 else f"{verdict} ({job})", code
+    verdict = results[0][1]
+    if len(jobs) > 1:
+        parts = ", ".join(job.removeprefix("eq_") for job in jobs if job != "eq")
+        verdict = f"{verdict} in parts (top, {parts})"
+    return verdict, 0
 
 
 def check_unit(root, unit):

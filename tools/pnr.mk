@@ -9,38 +9,67 @@ PNR_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # ----------------------------------------------------------------------------
 # synthesis and layout of one unit: $(1) unit, $(2) top parameters,
-# $(3) file list, $(4) libraries, $(5) output folder. The netlists sit one
-# folder below the job file because the equivalence checker refuses inputs in
-# its working folder.
+# $(3) file list, $(4) libraries, $(5) output folder, $(6) proof parts. The
+# netlists sit one folder below the job file because the equivalence checker
+# refuses inputs in its working folder.
+#
+# A part is a module that is synthesized once with the ports of its text, laid
+# out as shared copies and proved once on its own. The reference of the unit
+# then holds the parts as black boxes.
 # ----------------------------------------------------------------------------
+pnr_keep  = $(if $(1),$(foreach m,$(1),--keep vmt_$(m)) --keep-ports)
+pnr_boxes = $(foreach m,$(1),--blackbox vmt_$(m))
+pnr_hook  = $(if $(1),OPENROAD_HIERARCHICAL=1 PRE_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_parts.tcl,PRE_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_clocks.tcl)
+
+define pnr_part_ref
+	$(GATESYN) ref --top vmt_$(1) $(foreach l,$(2),--lib $(l)) \
+	  --findings $(4)/eq/ref_$(1).found -o $(4)/eq/ref_$(1).v -f $(3) > $(4)/ref_$(1).log 2>&1 \
+	  || (tail -20 $(4)/ref_$(1).log; exit 1)
+
+endef
+
 define pnr_layout
 	rm -rf $(5)
 	mkdir -p $(5)/eq
 	$(GATESYN) --top vmt_$(1) $(foreach p,$(2),-G $(p)) $(foreach l,$(4),--lib $(l)) \
-	  $(foreach c,$(PNR_DONT_USE),--dont-use '$(c)') --sdc syn/vmt_top.sdc \
+	  $(foreach c,$(PNR_DONT_USE),--dont-use '$(c)') --sdc syn/vmt_top.sdc $(call pnr_keep,$(6)) \
 	  --same-polarity --stages $(5)/eq/stages --threads $(PNR_CORES) \
 	  -o $(5)/eq/synth.v -f $(3) > $(5)/synth.log 2>&1 || (tail -20 $(5)/synth.log; exit 1)
 	$(GATESYN) ref --top vmt_$(1) $(foreach p,$(2),-G $(p)) $(foreach l,$(4),--lib $(l)) \
-	  --findings $(5)/eq/ref.found -o $(5)/eq/ref.v -f $(3) > $(5)/ref.log 2>&1 \
+	  $(call pnr_boxes,$(6)) --findings $(5)/eq/ref.found -o $(5)/eq/ref.v -f $(3) > $(5)/ref.log 2>&1 \
 	  || (tail -20 $(5)/ref.log; exit 1)
+	$(foreach m,$(6),$(call pnr_part_ref,$(m),$(4),$(3),$(5)))
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(CURDIR)/$(5)/flow PNR_TOP=vmt_$(1) PNR_UNIT=$(1) \
-	  PNR_NETLIST=$(CURDIR)/$(5)/eq/synth.v OPENROAD_EXE=$(LAYPNR) \
-	  PRE_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_clocks.tcl \
+	  PNR_NETLIST=$(CURDIR)/$(5)/eq/synth.v OPENROAD_EXE=$(LAYPNR) $(call pnr_hook,$(6)) \
 	  POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/pnr_wiring.tcl NUM_CORES=$(PNR_CORES) \
 	  finish > $(5)/flow.log 2>&1 || (tail -20 $(5)/flow.log; exit 1)
 endef
 
 # ----------------------------------------------------------------------------
 # equivalence of the routed netlist: $(1) unit, $(2) libraries,
-# $(3) output folder
+# $(3) output folder, $(4) proof parts. With parts, the unit job reads the
+# routed netlist without the modules of the parts, which its reference holds
+# as boxes, and each part has a job of its own on the same routed netlist.
 # ----------------------------------------------------------------------------
+pnr_eq_libs = $(foreach l,$(1),'$(l)',)
+
+define pnr_part_job
+	sed -e 's|@TOP@|vmt_$(1)|' -e "s|@LIBS@|$(call pnr_eq_libs,$(2))|" -e 's|, *\]|]|' \
+	  -e 's|eq/ref\.v|eq/ref_$(1).v|g' -e 's|eq/report\.json|eq/report_$(1).json|' \
+	  -e 's|eq/eq\.log|eq/eq_$(1).log|' tools/pnr_eq.yaml > $(3)/eq_$(1).yaml
+	cd $(3) && $(EQCHECK) --config eq_$(1).yaml > eq_$(1).out 2>&1; echo $$? > eq_$(1).rc
+
+endef
+
 define pnr_equivalence
 	cp $(3)/flow/results/asap7/$(1)/base/6_final.v $(3)/eq/routed.v
-	sed -e 's|@TOP@|vmt_$(1)|' \
-	  -e "s|@LIBS@|$(foreach l,$(2),'$(l)',)|" -e 's|, *\]|]|' \
-	  tools/pnr_eq.yaml > $(3)/eq.yaml
-	rm -f $(3)/eq.rc
+	$(if $(4),awk '$(foreach m,$(4),/^module vmt_$(m) /{skip=1} )!skip{print} skip&&/^endmodule/{skip=0}' \
+	  $(3)/eq/routed.v > $(3)/eq/routed_top.v)
+	sed -e 's|@TOP@|vmt_$(1)|' -e "s|@LIBS@|$(call pnr_eq_libs,$(2))|" -e 's|, *\]|]|' \
+	  $(if $(4),-e 's|eq/routed\.v|eq/routed_top.v|') tools/pnr_eq.yaml > $(3)/eq.yaml
+	rm -f $(3)/eq*.rc $(3)/eq_*.yaml
 	cd $(3) && $(EQCHECK) --config eq.yaml > eq.out 2>&1; echo $$? > eq.rc
+	$(foreach m,$(4),$(call pnr_part_job,$(m),$(2),$(3)))
 	$(PYTHON) tools/check_pnr.py $(dir $(3)) $(1)
 endef
