@@ -158,6 +158,7 @@ include tools/pnr.mk
 
 PNR_UNITS             := regs spy decision track_pool gather align dispatch ident
 PNR_PARAMS_track_pool := ENGINES=2
+PNR_PARTS_align       := lane_fifo
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-eq-,$(PNR_UNITS))
 
@@ -168,9 +169,9 @@ pnr:
 	$(PYTHON) tools/check_pnr.py $(BUILD)/pnr $(PNR_UNITS) || status=1; exit $$status
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
-	$(call pnr_layout,$*,$(PNR_PARAMS_$*),$(RTL_F),$(SLOW_LIBS),$(BUILD)/pnr/$*)
-	$(call pnr_equivalence,$*,$(SLOW_LIBS),$(BUILD)/pnr/$*)
+	$(call pnr_layout,$*,$(PNR_PARAMS_$*),$(RTL_F),$(SLOW_LIBS),$(BUILD)/pnr/$*,$(PNR_PARTS_$*))
+	$(call pnr_equivalence,$*,$(SLOW_LIBS),$(BUILD)/pnr/$*,$(PNR_PARTS_$*))
 
 # Proves an existing layout again, for example after a change of the job.
 $(addprefix pnr-eq-,$(PNR_UNITS)): pnr-eq-%:
-	$(call pnr_equivalence,$*,$(SLOW_LIBS),$(BUILD)/pnr/$*)
+	$(call pnr_equivalence,$*,$(SLOW_LIBS),$(BUILD)/pnr/$*,$(PNR_PARTS_$*))
