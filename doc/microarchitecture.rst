@@ -196,7 +196,13 @@ bank being picked after the comparison. The same terms give the test that
 every head is a marker. Only a lane whose head carries flag1 at a pop near
 RESTART_ID needs the result of the 56-lane check to decide its own pop.
 
-``make synth`` reports a worst slack before repair of +176.6 ps at 2,500 ps for
+The restart wait counter has the two bits that its last value,
+START_WAIT − 2, needs. The status word for the register file is registered,
+except its LAST_ID field, which is read from the identifier of the crossing
+register because that register is loaded with the same value at every
+broadcast.
+
+``make synth`` reports a worst slack before repair of +68.5 ps at 2,500 ps for
 the endpoints of ``u_align`` (ideal clocks, slow corner).
 
 7 Tracking pool
