@@ -69,11 +69,12 @@ behind each target are listed in tools/README.rst.
 ## Layout
 
 `make pnr` places and routes the design unit by unit, because the whole design
-holds about 510,000 cells (`make synth`) and a block past 40,000 cells must be
+holds about 504,000 cells (`make synth`) and a block past 40,000 cells must be
 laid out at a reduced size or in parts. Each unit top is synthesized alone,
-placed and routed from one configuration (syn/config.mk) and one constraint
-file (syn/vmt_top.sdc) at 2,500 ps, timed at the slow (WC) and fast (BC)
-corners, and its routed netlist is proved equal to its RTL from reset. The
+placed and routed from one configuration (syn/config.mk) and the constraint
+files syn/vmt_top.sdc and syn/vmt_reset.sdc at 2,500 ps, timed at the slow
+(WC) and fast (BC) corners, and its routed netlist is proved equal to its RTL
+from reset. The
 units run one after another, and `make pnr` fails if any of them has negative
 slack, an unrouted net, a DRC violation or a failed proof.
 
@@ -82,26 +83,47 @@ which keeps one pT table copy and the arbitration between engines. The
 alignment, identification, dispatch and gathering units are past 40,000 cells
 but have no parameter that reduces them, so they are laid out at full size.
 
+The alignment unit is proved in parts, because its flat routed netlist did
+not give the equivalence checker an answer within its budget. Its lane FIFO
+(vmt_lane_fifo) is synthesized once with the ports of its text, and the
+flow keeps that module in the routed netlist and lays out all 56 copies
+alike, so the routed netlist holds it once. Two proofs are then run on the
+same routed netlist, both from reset. The first proves the supervisor at full
+size (vmt_align with its 56 lane FIFOs as black boxes, compared at their
+pins) against the RTL of vmt_align with the same boxes. The second proves
+the routed lane FIFO module against the RTL of vmt_lane_fifo. Every lane FIFO
+instance of the routed netlist is that module, so the two proofs together
+cover the unit. The other seven units are proved as one netlist each.
+
 The cell count of each unit after its own synthesis, as laid out, is given
 below (`make pnr`).
 
 | Unit | Parameters | Cells after synthesis |
 |---|---|---|
-| vmt_align | full size | 77,694 |
+| vmt_align | full size, lane FIFO kept as a module | 75,957 |
 | vmt_ident | full size | 185,988 |
 | vmt_dispatch | full size | 69,603 |
 | vmt_gather | full size | 58,942 |
-| vmt_track_pool | ENGINES = 2 | 27,627 |
+| vmt_track_pool | ENGINES = 2 | 27,374 |
 | vmt_decision | full size | 25,905 |
-| vmt_regs | full size | 4,005 |
+| vmt_regs | full size | 4,023 |
 | vmt_spy | full size | 11,658 |
 
 Port delays are given against a virtual clock that the router aligns with the
 clock tree of the unit, because at the top the registers on the far side of
 each port hang on the same tree. The top level itself, which holds the reset
 synchronizer, the cycle stamp and the wiring between units, is not laid out.
-The reset input of a unit is therefore not timed, since its release comes from
-that synchronizer.
+
+The reset input of a unit carries the synchronized release, which must reach
+every asynchronous-reset flop of the unit within one cycle. In the unit
+layouts rst_n is therefore given an input delay as from the synchronizer flop
+(100 ps late, 40 ps early) by syn/vmt_reset.sdc, which the flow reads before
+clock tree synthesis. Placement buffers the reset net, and the repairs after
+clock tree synthesis size that tree for recovery and removal, which are
+checked at both corners. Synthesis and placement time data pins only, because
+the reset net is not buffered before then. The only exception on rst_n is the
+false path at the top, where the asynchronous assertion enters the
+synchronizer.
 
 ## Measured results
 
@@ -117,9 +139,9 @@ targets are the requirements' figures.
 | Crossings lost per fault over 20,000 random crossings, 140 and 150 cycles of lane skew | at most 128 | at most 127 (mean 69.3) and at most 126 (mean 67.2) | `make test` (same tests) |
 | Crossings lost by one duplicated word on a lane holding 16 words at a pop (150 cycles of skew) | at most 128 | up to 142 (known issue) | `make test` (test_dup_lead_lane_steady_jitter) |
 | Engine load to result, 16 M3 pads hit and every station full | at most 40 cycles | 39 to 40 cycles | `make test` (unit/track test_worst_case) |
-| Worst slack at 2,500 ps, slow corner, ideal clock, before repair, and total negative slack | not negative | +6.7 ps (gatherer slot pick), every unit positive, 0 ps total negative slack over 130,019 endpoints | `make synth` |
-| Slack at 2,500 ps, slow corner, layout estimate after repair | not negative | +12 ps | `make synth` |
-| Cells, registers, area | | 508,898 cells, 110,836 registers, 88,820 um2 | `make synth` |
+| Worst slack at 2,500 ps, slow corner, ideal clock, before repair, and total negative slack | not negative | +68.5 ps (alignment lane FIFO read pointer) over the 129,896 endpoints without a waiver. The 10 waived endpoints, the M2 field edges of one tracking engine, reach -135.8 ps and -559.5 ps in total (known issue) | `make synth` |
+| Slack at 2,500 ps, slow corner, layout estimate after repair | not negative | +9 ps | `make synth` |
+| Cells, registers, area | | 504,168 cells, 110,731 registers, 88,635 um2 | `make synth` |
 | Synthesized netlist against the model, 50 random crossings from unknown state | pass | pass, 64 words, 6,752 cycles | `make gl-top` |
 | Control outputs known after reset from unknown state, 2,000 cycles | all known | all known, 6 APB transfers | `make gl-reset` |
 | Decision ring and abort path at four slots | proved | proved unbounded (k-induction) | `make formal` |
@@ -127,24 +149,27 @@ targets are the requirements' figures.
 | Branch coverage of rtl/ under Verilator, same testbenches | 90 % | 99.2 % (645 of 650), no exclusions | `make coverage` |
 | Mutants killed of 30 | 30, at most two waived | 28 killed, 2 waived (M19 and M33, each proved equivalent) | `make mutants`, `make formal` |
 
-The layout of each unit is given below (`make pnr`). Setup slack is taken at
-the slow corner (WC) and hold slack at both corners, after routing, at
-2,500 ps. Every net is routed in every unit.
+The layout of each unit is given below (`make pnr`). Every slack is taken
+after routing at 2,500 ps, at the slow (WC) and the fast (BC) corner. The
+recovery and removal slack is that of the worst path from rst_n to an
+asynchronous reset pin. Every net is routed in every unit.
 
-| Unit | Parameters | Cells | Area (um2) | Setup WC (ps) | Hold WC (ps) | Hold BC (ps) | Router DRC | Equivalence |
-|---|---|---|---|---|---|---|---|---|
-| vmt_regs | full size | 5,001 | 793 | +1,361.6 | +31.9 | +19.7 | 0 | proved |
-| vmt_spy | full size | 19,431 | 8,686 | +1,114.3 | +29.2 | +16.8 | 0 | proved |
-| vmt_decision | full size | 29,208 | 4,438 | +1,035.8 | +33.4 | +14.7 | 0 | proved |
-| vmt_track_pool | ENGINES = 2 | 30,504 | 6,837 | +1,191.4 | +27.5 | +7.2 | 0 | proved |
-| vmt_gather | full size | 67,759 | 9,614 | +759.1 | +32.3 | +13.8 | 0 | proved |
-| vmt_align | full size | 97,816 | 12,839 | +736.2 | +27.5 | +10.7 | 0 | undecided (known issue) |
-| vmt_dispatch | full size | 79,287 | 15,057 | +1,161.9 | +20.8 | +16.0 | 0 | proved |
-| vmt_ident | full size | 220,394 | 30,212 | +1,186.1 | +17.3 | +11.2 | 0 | proved |
+| Unit | Parameters | Cells | Area (um2) | Setup WC (ps) | Setup BC (ps) | Hold WC (ps) | Hold BC (ps) | Recovery WC (ps) | Recovery BC (ps) | Removal WC (ps) | Removal BC (ps) | Router DRC | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| vmt_regs | full size | 5,012 | 793 | +1,356.3 | +1,603.4 | +30.4 | +19.5 | +1,895.3 | +2,072.3 | +41.1 | +60.4 | 0 | proved |
+| vmt_spy | full size | 20,903 | 8,819 | +1,053.9 | +1,201.9 | +25.8 | +15.4 | +1,360.4 | +1,770.1 | +45.8 | +72.6 | 0 | proved |
+| vmt_decision | full size | 29,213 | 4,441 | +1,039.7 | +1,423.3 | +27.1 | +14.7 | +1,513.8 | +1,851.0 | +88.1 | +91.7 | 0 | proved |
+| vmt_track_pool | ENGINES = 2 | 30,290 | 6,856 | +1,169.8 | +1,516.5 | +23.2 | +1.2 | +1,981.4 | +2,093.7 | +35.6 | +62.0 | 0 | proved |
+| vmt_gather | full size | 67,738 | 9,599 | +806.1 | +1,079.5 | +27.8 | +13.9 | +1,459.0 | +1,811.5 | +46.2 | +75.3 | 0 | proved |
+| vmt_align | full size, proved in parts | 121,980 | 14,714 | +542.1 | +933.5 | +30.3 | +3.3 | +1,444.2 | +1,787.3 | +67.2 | +92.9 | 0 | proved in parts |
+| vmt_dispatch | full size | 77,469 | 14,939 | +1,162.2 | +1,477.5 | +18.1 | +16.0 | +1,442.5 | +1,821.9 | +83.9 | +83.3 | 0 | proved |
+| vmt_ident | full size | 220,108 | 30,206 | +1,217.6 | +1,420.5 | +16.8 | +11.2 | +1,382.3 | +1,737.1 | +126.8 | +140.9 | 0 | proved |
 
-Cells are counted after layout, without fill and tap cells. The register file
-and the tracking pool were laid out again after their last RTL change. The
-RTL of the other six units has not changed since their layout.
+Cells are counted after layout, without fill and tap cells. Every unit was
+laid out from the RTL of this release. The alignment unit holds more cells
+and area than its flat layout (98,554 cells, 12,892 um2, `make pnr-align`
+without parts), because every copy of its lane FIFO takes the buffers and
+sizes that the worst copy needs.
 
 ## Known issues
 
@@ -152,8 +177,8 @@ RTL of the other six units has not changed since their layout.
 |---|---|
 | One duplicated word on a lane that holds 16 words at a pop can cost up to 143 crossings (142 measured), against the bound of 128 | beyond 140 cycles of skew the extra word overflows the 16-deep FIFO and destroys a real word up to 15 crossings ahead of the error pop, so the restart can miss that lane's marker (section 4.3 of the interface datasheet). test_dup_lead_lane and test_dup_lead_lane_steady_jitter fail for this reason and are listed in dv/known_issues.txt |
 | Two faults can restart a lane misaligned | a false marker with the restart parity met while hunting is accepted, and the two sync flags show the error only about 128 crossings later. This is a limit of the flag scheme of the reference documents, stated in section 4.3 |
-| The routed alignment netlist is not proved equal to its RTL, so `make pnr` exits 1 | the equivalence checker ends undecided (exit 2) after two attempts, the second with the reset named and its 2,833 s budget used. Synthesis drops the top bit of the restart wait counter and merges status bits, and the checker found no relation between the registers. The other seven units are proved |
+| The alignment unit is proved in parts, not as one routed netlist | the flat routed netlist ended undecided (exit 2) after 2,858 s, when its search for a relation between the registers used up its share of the 3,600 s budget, with the wait counter and the status word already reduced to the state they need. The parts proof relies on every lane FIFO instance of the routed netlist being the one shared module, and the shared layout takes 24 % more cells and 14 % more area than the flat one |
 | The tracking pool is laid out with two of its eight engines | the unit is past 40,000 cells at full size, and ENGINES is the parameter that reduces it. The top level, which only wires the units, the reset synchronizer and the cycle stamp, is not laid out |
 | The gate-level test runs 50 crossings | the simulator runs the netlist at 2 to 6 cycles per second with the testbench attached, so a longer run takes hours |
-| Slack before repair is thin on the gatherer's slot pick | it moves by up to 400 ps between synthesis runs of unchanged logic, because high-fanout nets are not buffered before repair |
+| The M2 field edges of one tracking engine miss the clock before repair by up to 135.8 ps, and are waived in syn/slack_waivers.txt | synthesis leaves the decode of the one-hot M2 scale that sets the 48 edges on the smallest cells, and high-fanout nets are not buffered before repair. A scale register of the edges' own brought the miss from 96 endpoints in several engines (-178.7 ps) to 10 in one engine. The layout of the tracking pool meets the clock with +1,169.8 ps (`make pnr-track_pool`). Slack before repair moves by up to 400 ps between synthesis runs for this reason |
 | The counter saturation of the 32-bit event counters is not reached at the top level | it is tested in the counter unit bench at 12 bits, and that bench is not part of the coverage run, so two lines of vmt_regs_counter count as uncovered |
