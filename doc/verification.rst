@@ -522,8 +522,8 @@ under Verilator with line coverage and assertions on, the target module with
    ======  =======  ======  ========
    Metric  Covered  Points  Coverage
    ======  =======  ======  ========
-   line    488      494     98.8 %
-   branch  645      650     99.2 %
+   line    494      500     98.8 %
+   branch  647      652     99.2 %
    ======  =======  ======  ========
 
 The uncovered lines lie in the units listed below, as read from the

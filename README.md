@@ -145,8 +145,8 @@ targets are the requirements' figures.
 | Synthesized netlist against the model, 50 random crossings from unknown state | pass | pass, 64 words, 6,752 cycles | `make gl-top` |
 | Control outputs known after reset from unknown state, 2,000 cycles | all known | all known, 6 APB transfers | `make gl-reset` |
 | Decision ring and abort path at four slots | proved | proved unbounded (k-induction) | `make formal` |
-| Line coverage of rtl/ under Verilator, same testbenches | 90 % | 98.8 % (488 of 494), no exclusions | `make coverage` |
-| Branch coverage of rtl/ under Verilator, same testbenches | 90 % | 99.2 % (645 of 650), no exclusions | `make coverage` |
+| Line coverage of rtl/ under Verilator, same testbenches | 90 % | 98.8 % (494 of 500), no exclusions | `make coverage` |
+| Branch coverage of rtl/ under Verilator, same testbenches | 90 % | 99.2 % (647 of 652), no exclusions | `make coverage` |
 | Mutants killed of 30 | 30, at most two waived | 28 killed, 2 waived (M19 and M33, each proved equivalent) | `make mutants`, `make formal` |
 
 The layout of each unit is given below (`make pnr`). Every slack is taken
