@@ -158,6 +158,7 @@ include tools/pnr.mk
 
 PNR_UNITS             := regs spy decision track_pool gather align dispatch ident
 PNR_PARAMS_track_pool := ENGINES=2
+PNR_PARTS_align       := lane_fifo
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-eq-,$(PNR_UNITS))
 
@@ -168,14 +169,11 @@ pnr:
 	$(PYTHON) tools/check_pnr.py $(BUILD)/pnr $(PNR_UNITS) || status=1; exit $$status
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
-	$(call pnr_layout,$*,$(PNR_PARAMS_$*),$(RTL_F),$(SLOW_LIBS),$(BUILD)/pnr/$*)
-	$(call pnr_equivalence,$*,$(SLOW_LIBS),$(BUILD)/pnr/$*)
+	$(call pnr_layout,$*,$(PNR_PARAMS_$*),$(RTL_F),$(SLOW_LIBS),$(BUILD)/pnr/$*,$(PNR_PARTS_$*))
+	$(call pnr_equivalence,$*,$(SLOW_LIBS),$(BUILD)/pnr/$*,$(PNR_PARTS_$*))
 
 # Proves an existing layout again, for example after a change of the job.
 $(addprefix pnr-eq-,$(PNR_UNITS)): pnr-eq-%:
-	$(call pnr_equivalence,$*,$(SLOW_LIBS),$(BUILD)/pnr/$*)
-
-# ============================================================================
 # Calorimeter trigger
 # ============================================================================
 CAL_TOP      := vmt_cal_top
@@ -251,3 +249,7 @@ cal-formal:
 cal-synth:
 	@mkdir -p $(BUILD)/cal/synth
 	$(call synth_run,$(CAL_TOP),$(CAL_RTL_F),syn/vmt_cal_top.sdc,$(BUILD)/cal/synth,$(SLOW_LIBS),$(PERIOD_PS),syn/cal_slack_waivers.txt,$(CAL_SYNTH_UNITS))
+=======
+	$(call pnr_equivalence,$*,$(SLOW_LIBS),$(BUILD)/pnr/$*,$(PNR_PARTS_$*))
+
+# =====================================================================

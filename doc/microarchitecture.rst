@@ -25,7 +25,8 @@ the free-running cycle stamp ``now``.
    candidate dispatcher         vmt_dispatch
    pad-map gatherer             vmt_gather
    tracking pool                vmt_track_pool, vmt_track_engine,
-                                vmt_track_m1_search, vmt_pt_lut
+                                vmt_track_field, vmt_track_m1_search,
+                                vmt_track_top_two, vmt_pt_lut
    decision builder             vmt_decision
    control and spy              vmt_regs, vmt_spy
    ===========================  ==============================================
@@ -195,7 +196,13 @@ bank being picked after the comparison. The same terms give the test that
 every head is a marker. Only a lane whose head carries flag1 at a pop near
 RESTART_ID needs the result of the 56-lane check to decide its own pop.
 
-``make synth`` reports a worst slack before repair of +176.6 ps at 2,500 ps for
+The restart wait counter has the two bits that its last value,
+START_WAIT − 2, needs. The status word for the register file is registered,
+except its LAST_ID field, which is read from the identifier of the crossing
+register because that register is loaded with the same value at every
+broadcast.
+
+``make synth`` reports a worst slack before repair of +68.5 ps at 2,500 ps for
 the endpoints of ``u_align`` (ideal clocks, slow corner).
 
 7 Tracking pool
@@ -223,6 +230,11 @@ looked up in cycle s + 6, and its pT value is merged in cycle s + 7.
    7      pT lookup in the engine's slot
    8      top two and track count, result to the arbiter with the last seed
    =====  ====================================================================
+
+The engine keeps the candidate registers, the seed issue and the stage flags.
+The field edge tables and stage 2 are placed in ``vmt_track_field``, the
+search of stages 5 and 6 in ``vmt_track_m1_search`` and the merge of stage 8
+in ``vmt_track_top_two``.
 
 Everything that depends only on the candidate is registered ahead of the
 seeds, to keep the shifters and the field limits off the seed paths. The field

@@ -9,9 +9,11 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-SIGNOFF_KEYS = tuple(f"{check} {corner}" for corner in CORNERS for check in ("setup", "hold")) + (
+CHECKS = ("setup", "hold", "recovery", "removal")
+SIGNOFF_KEYS = tuple(f"{check} {corner}" for corner in CORNERS for check in CHECKS) + (
     "nets routed", "nets unrouted", "cells", "area")
-SIGNOFF_LINE = re.compile(r"^(setup|hold|nets|cells|area)\s*(WC|BC|routed|unrouted)?\s+(-?[\d.]+)$")
+SIGNOFF_LINE = re.compile(
+    r"^(setup|hold|recovery|removal|nets|cells|area)\s*(WC|BC|routed|unrouted)?\s+(-?[\d.]+)$")
 DRC_LINE = re.compile(r"^(violation type:|\s*srcs:|\s*congestion information:|\s*bbox = |\s*comment:)")
 VERDICT = re.compile(r"Verdict: (\S+) \(exit (\d+)\)")
 
@@ -61,11 +63,11 @@ def count_drc(path):
     return count
 
 
-def read_equivalence(unit_dir):
-    rc_file = unit_dir / "eq.rc"
-    out_file = unit_dir / "eq.out"
+def read_job(unit_dir, job):
+    rc_file = unit_dir / f"{job}.rc"
+    out_file = unit_dir / f"{job}.out"
     if not rc_file.is_file() or not out_file.is_file():
-        raise ReportError(f"equivalence result missing in {unit_dir}")
+        raise ReportError(f"result of {job} missing in {unit_dir}")
     code = int(rc_file.read_text().strip())
     verdicts = VERDICT.findall(out_file.read_text())
     if not verdicts:
@@ -74,6 +76,24 @@ def read_equivalence(unit_dir):
     if int(verdict_code) != code:
         raise ReportError(f"verdict exit {verdict_code} differs from exit code {code}")
     return verdict, code
+
+
+# A unit proved in parts has one job for its top, with the parts as boxes, and
+# one eq_PART job for each part. Every job must pass.
+def read_equivalence(unit_dir):
+    jobs = sorted(path.stem for path in unit_dir.glob("eq*.yaml"))
+    if "eq" not in jobs:
+        raise ReportError(f"equivalence job missing in {unit_dir}")
+    results = [(job, *read_job(unit_dir, job)) for job in jobs]
+    failed = [(job, verdict, code) for job, verdict, code in results if code != 0]
+    if failed:
+        job, verdict, code = failed[0]
+        return verdict if len(jobs) == 1 else f"{verdict} ({job})", code
+    verdict = results[0][1]
+    if len(jobs) > 1:
+        parts = ", ".join(job.removeprefix("eq_") for job in jobs if job != "eq")
+        verdict = f"{verdict} in parts (top, {parts})"
+    return verdict, 0
 
 
 def check_unit(root, unit):
@@ -87,7 +107,7 @@ def check_unit(root, unit):
 
     faults = []
     for corner in CORNERS:
-        for check in ("setup", "hold"):
+        for check in CHECKS:
             slack = values[f"{check} {corner}"]
             if slack < 0:
                 faults.append(f"{check} slack {slack:.1f} ps at {corner}")
@@ -100,8 +120,8 @@ def check_unit(root, unit):
     if code != 0:
         faults.append(f"equivalence {verdict} (exit {code})")
 
-    row = (f"{unit:<11} {values['cells']:>8.0f} {values['area']:>9.1f} "
-           f"{values['setup WC']:>8.1f} {values['hold WC']:>8.1f} {values['hold BC']:>8.1f} "
+    slacks = " ".join(f"{values[f'{check} {corner}']:>8.1f}" for check in CHECKS for corner in CORNERS)
+    row = (f"{unit:<11} {values['cells']:>8.0f} {values['area']:>9.1f} {slacks} "
            f"{max(route_drc, final_drc):>4d} {values['nets routed']:>8.0f} {values['nets unrouted']:>5.0f}  {verdict}")
     return row, faults
 
@@ -109,7 +129,8 @@ def check_unit(root, unit):
 def main():
     root = Path(sys.argv[1])
     units = sys.argv[2:]
-    lines = ["unit           cells  area um2  setup WC  hold WC  hold BC  DRC   routed unrtd  equivalence"]
+    slack_heads = " ".join(f"{f'{check[:5]} {corner}':>8}" for check in CHECKS for corner in CORNERS)
+    lines = [f"unit           cells  area um2 {slack_heads}  DRC   routed unrtd  equivalence"]
     failed = False
     for unit in units:
         try:
