@@ -10,7 +10,7 @@ top_list=$root/${1:-build/sim/top.f}
 seed=${SEED:-1}
 sim_makefile=$(cocotb-config --makefiles)/Makefile.sim
 export VMT_XINGS=${VMT_XINGS:-2000}
-export CAL_XINGS=${CAL_XINGS:-1000}
+export CAL_XINGS=${CAL_XINGS:-3000}
 export BUILD_ARGS=-j${JOBS:-8}
 
 # block: muon processor by default, BLOCK=cal for the calorimeter trigger
@@ -22,6 +22,14 @@ if [[ ${BLOCK:-muon} == cal ]]; then
   test_glob='test_cal_*.py'
   known=$root/dv/cal/known_issues.txt
   units=$(cd "$root/dv/cal/unit" 2>/dev/null && ls)
+  # The top's input logic becomes one C++ function of about 18,000 lines,
+  # which takes the compiler a quarter of an hour unless it is split.
+  split_args=" --output-split-cfuncs 2000"
+  # Verilator also starts the clock input at random, and a clock that starts
+  # low turns the first write of the testbench into a rising edge at time 0,
+  # where the checkers sample the random state before any reset. All ones
+  # starts the clock high, and reset still has to clear the other flops.
+  start_state=1
 else
   out=$root/build/coverage
   tb_path=$root/dv/model:$root/dv/tb:$root/dv/unit
@@ -30,6 +38,8 @@ else
   test_glob='test_top_*.py'
   known=$root/dv/known_issues.txt
   units=""
+  split_args=""
+  start_state=2
 fi
 
 # -----------------------------------------------------------------------------
@@ -38,15 +48,16 @@ fi
 # The signal name near is renamed for C++ once it is public, so the
 # SYMRSVDWORD warning is waived. The makefile ignores the simulator's exit
 # code, so the suffix keeps it in sim.rc as make test does.
+keep_build=()
 cocotb_verilator() {
   mkdir -p "$1"
-  PYTHONPATH=$5 make -s -C "$1" -f "$sim_makefile" "$6" \
+  PYTHONPATH=$5 make -s "${keep_build[@]}" -C "$1" -f "$sim_makefile" "$6" \
     SIM=verilator TOPLEVEL_LANG=verilog SIM_BUILD="$out/obj/$3" \
     COCOTB_TOPLEVEL="$3" COCOTB_TEST_MODULES="$4" COCOTB_RANDOM_SEED="$seed" \
     COCOTB_HDL_TIMEUNIT=1ns COCOTB_HDL_TIMEPRECISION=1ps \
     VERILOG_SOURCES="$(sed "s|^|$root/|" "$2" | tr '\n' ' ')" \
-    EXTRA_ARGS="--coverage-line --assert --x-assign unique --x-initial unique -Wno-SYMRSVDWORD" \
-    COCOTB_PLUSARGS="+verilator+rand+reset+2 +verilator+seed+$seed" \
+    EXTRA_ARGS="--coverage-line --assert --x-assign unique --x-initial unique -Wno-SYMRSVDWORD$split_args" \
+    COCOTB_PLUSARGS="+verilator+rand+reset+$start_state +verilator+seed+$seed" \
     SIM_CMD_SUFFIX='; echo $$? > sim.rc' > "$1/sim.log" 2>&1
 }
 
@@ -79,6 +90,12 @@ cocotb_verilator "$out/obj/build_top" "$top_list" $top none "$tb_path" "$out/obj
 # -----------------------------------------------------------------------------
 # Top-level modules on the shared model
 # -----------------------------------------------------------------------------
+# A source saved during the run would make every top-level run verilate the
+# shared build again at once, into the same folder. The calorimeter runs take
+# the top build as it is.
+if [[ $top == vmt_cal_top ]]; then
+  keep_build=(-o "$out/obj/$top/Vtop.mk" -o "$out/obj/$top/Vtop")
+fi
 tests=$(cd "$test_dir" && ls $test_glob | sed 's/\.py$//')
 for test in $tests; do
   cocotb_verilator "$out/top/$test" "$top_list" $top "$test" "$tb_path" sim &
