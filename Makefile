@@ -190,7 +190,7 @@ CAL_RESULTS  := $(foreach u,$(CAL_UNITS),$(BUILD)/cal/unit/$(u)/results.xml) \
 
 .PHONY: cal-ci cal-lint cal-test cal-test-model cal-elab cal-formal cal-synth cal-mutants cal-coverage
 
-cal-ci: cal-lint cal-test cal-elab cal-formal cal-mutants
+cal-ci: cal-lint cal-test cal-elab cal-formal cal-mutants cal-coverage
 
 cal-lint: $(BUILD)/cal/lint/done
 
