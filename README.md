@@ -1,6 +1,9 @@
 # Vagos-MTP
 
-Release 1.0. Its sign-off misses are listed under Known issues.
+The repository holds two blocks, each usable alone: the muon processor
+(Vagos-MTP, top `vmt_top`, release 1.0) and the calorimeter clustering and
+jet trigger (Vagos-CJT, top `vmt_cal_top`, described in its own section
+below). Their sign-off misses are listed under Known issues.
 
 Vagos-MTP is a fixed-latency level-0 muon trigger processor for one half of a
 five-station pad detector, written in SystemVerilog for a 400 MHz clock in
@@ -60,7 +63,9 @@ It runs `lint` (Verilator -Wall, slang and Verible on the shipped RTL),
 checks for latches, loops, undriven and multiply driven nets), `formal`
 (SymbiYosys proofs), `mutants` (the deliberate test bugs of `dv/mutants/`,
 each applied to a copy of the RTL) and `coverage` (line and branch coverage
-with the same testbenches under Verilator). The release checks run outside CI:
+with the same testbenches under Verilator) for the muon processor, and
+`cal-ci` for the calorimeter trigger (section below). The release checks run
+outside CI:
 `make synth` synthesizes the whole design at the slow corner and fails on any
 negative slack before repair, `make gl-top` and `make gl-reset` simulate the
 synthesized netlist, and `make pnr` lays out and proves every unit. The tools
@@ -182,3 +187,100 @@ sizes that the worst copy needs.
 | The gate-level test runs 50 crossings | the simulator runs the netlist at 2 to 6 cycles per second with the testbench attached, so a longer run takes hours |
 | The M2 field edges of one tracking engine miss the clock before repair by up to 135.8 ps, and are waived in syn/slack_waivers.txt | synthesis leaves the decode of the one-hot M2 scale that sets the 48 edges on the smallest cells, and high-fanout nets are not buffered before repair. A scale register of the edges' own brought the miss from 96 endpoints in several engines (-178.7 ps) to 10 in one engine. The layout of the tracking pool meets the clock with +1,169.8 ps (`make pnr-track_pool`). Slack before repair moves by up to 400 ps between synthesis runs for this reason |
 | The counter saturation of the 32-bit event counters is not reached at the top level | it is tested in the counter unit bench at 12 bits, and that bench is not part of the coverage run, so two lines of vmt_regs_counter count as uncovered |
+
+## Calorimeter trigger (Vagos-CJT)
+
+Vagos-CJT is a level-1 calorimeter clustering and jet trigger for one trigger
+region of 16 by 16 towers, with a halo of four towers from the neighbouring
+regions. Every 25 ns crossing it aligns 36 tower lanes, finds e/γ clusters
+and jets, keeps the four largest of each, forms the total ET, HT and the
+missing energy components, and sends a frame of six 64-bit beats that starts
+exactly L cycles after the crossing was aligned. It builds from its own file
+list (rtl/cal/vmt_cal_top.f) and shares only the reset synchronizer and the
+RAM wrapper with the muon processor.
+
+```
+ tower lanes (36)
+ ----------------> [align] --> [grid] --+--> [e/γ finder] --> [sort] --+
+                      |                 |                             |
+                      |                 +--> [jet finder] --> [sort] --+--> [frame] --> frame beats
+                      |                 |          |                   |
+                      |                 +--> column sums --> [sums] ---+
+                      |
+ APB4 <---------> [regs] [spy]
+```
+
+### Features
+
+- Alignment of 36 lanes in 8-deep FIFOs with a static lane enable, the sync
+  flag check, recovery and restart, and pops at least ten cycles apart.
+- A tower grid with a static 576-bit tower mask and a window of ten rows that
+  moves two rows per phase, over eight phases of the crossing.
+- e/γ finder over 256 anchors: 2 by 2 clusters, local maximum with the raster
+  tie rule, seed, H/E and 4 by 4 isolation, with ECAL saturation.
+- Jet finder over 64 positions: 3 by 3 block sums, local maximum and seed,
+  with saturation.
+- Top four of each kind by ET and the full candidate counts.
+- Total ET, HT and the missing energy components from 32 programmable
+  coefficients on shared multipliers, each saturating with SUM_OVF.
+- A 64-frame queue that starts every frame exactly at t + L, L from 64 to 511,
+  with the release rule that keeps frames apart on the port.
+- APB4 register file with two shadowed banks applied at a crossing boundary,
+  sticky errors, interrupt and saturating counters, and the register header
+  sw/vmt_cal_regs.h.
+- Input spy of 16 crossings and output spy of 128 frames, with pattern
+  injection from the input spy.
+
+### Documents
+
+| Document | Contents |
+|---|---|
+| doc/cal/interface.rst | ports, frame format, algorithm, registers and timing |
+| doc/cal/microarchitecture.rst | units, schedule, storage and checkers |
+| doc/cal/design_review.rst | review findings and the tests that cover them |
+| doc/cal/verification.rst | test plan |
+
+### Building and testing
+
+`make cal-ci` runs `cal-lint` (Verilator -Wall, slang and Verible),
+`cal-test` (the model's self-tests, four unit benches and the top-level
+cocotb tests), `cal-elab` (structural checks), `cal-formal` (equivalence
+proofs of the surviving test bugs) and `cal-mutants` (the deliberate test
+bugs of dv/cal/mutants/). `make cal-coverage` measures line and branch
+coverage under Verilator, and `make cal-synth` synthesizes the block at the
+slow corner. Both run outside CI.
+
+### Measured results
+
+Every figure below was measured by the make target named beside it. The
+targets are those of the block's specification.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Spread of the first-beat latency over 20,000 random crossings, L = 64 | 0 cycles | 0 cycles, 20,001 frames | `make cal-test` (test_cal_targets test_targets_l64) |
+| Spread of the first-beat latency over 20,000 random crossings, L = 200 | 0 cycles | 0 cycles, 20,001 frames | `make cal-test` (test_cal_targets test_targets_l200) |
+| Frames equal to the model bit for bit, one crossing every ten cycles, at each latency | every frame, none missing outside a declared gap | 20,001 of 20,001 at each latency, none missing, with 203 and 196 crossings of towers at 255 and 604 and 592 crossings with no energy | `make cal-test` (test_cal_targets) |
+| Pipeline depth D from the pop to the frame queue | at most 40 cycles | 24 cycles, the same for 505 crossings | `make cal-test` (test_cal_depth) |
+| Flag faults reported in their own crossing's frame, 20,000 crossings with single faults at 70 cycles of skew | all | 34 of 34 | `make cal-test` (test_cal_recovery test_target_recovery) |
+| Crossings lost per recovery in the same run | at most 128 | at most 127 (mean 64.6) | `make cal-test` (same test) |
+| Worst slack at 2,500 ps, slow corner, ideal clock, before repair, and total negative slack | not negative | +17.4 ps (sums accumulation), every unit positive, 0 ps total negative slack over 121,959 endpoints | `make cal-synth` |
+| Slack at 2,500 ps, slow corner, layout estimate after repair | not negative | +2 ps | `make cal-synth` |
+| Cells, registers, area | | 389,395 cells, 109,467 registers, 76,341 um2 | `make cal-synth` |
+| Line coverage of rtl/cal/ under Verilator, same testbenches | 90 % | 99.1 % (349 of 352), no exclusions | `make cal-coverage` |
+| Branch coverage of rtl/cal/ under Verilator, same testbenches | 90 % | 100 % (398 of 398), no exclusions | `make cal-coverage` |
+| Mutants of 30 | 30, at most two waived | 26 killed, 4 proved equivalent (C02, C26, C28, C31), none waived without proof | `make cal-mutants`, `make cal-formal` |
+
+The three uncovered line points are the body of a constant function of the
+alignment unit (core_lane_mask), which runs only at elaboration.
+
+### Known issues
+
+| Issue | Reason |
+|---|---|
+| A deposit confined to about one tower block can give no jet | the jet rule of the plan takes the local maximum of the 6 by 6 jet sums and then seeds on the central block. Equal jet sums around a small deposit leave the maximum on the top-left position, whose block is empty, and a small deposit elsewhere can move a unique maximum onto an empty block too. The rule is implemented as specified, and a fix (seeding on the local maximum of the block sums) needs a revised plan and its review (review finding CR-11) |
+| Spy window requests are taken in the APB setup cycle | the register file passes a spy window access to the spy unit in its setup cycle, one cycle before the access cycle of section 1.1 of the datasheet, so a command's busy check and its effect come one cycle early. The model leaves the cycles around the busy windows open, so no test sees it |
+| The synthesis margins are thin | the worst slack before repair and the layout estimate are within a few tens of picoseconds of zero, on the sums unit's accumulation and the e/γ finder's H/E product, and they moved by up to 100 ps between runs of unchanged logic |
+| The block is not laid out and has no gate-level run | `make pnr`, `make gl-top` and `make gl-reset` cover the muon processor only |
+| The test plan has no functional cover points | only line and branch coverage is measured |
+| The coverage run starts every flop from all ones | under Verilator a clock that starts low makes the bound checkers sample the random state at time 0, before any reset. The random start state is tested on the simulator of `make cal-test` (test_cal_reset) |
+| The 32-bit counters are not run to saturation | about 4.3 × 10⁹ events are needed at the top level, and the counters have no unit bench |
