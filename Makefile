@@ -246,6 +246,7 @@ CAL_PROOFS := $(basename $(notdir $(sort $(wildcard formal/cal/mutants/*.sby))))
 
 cal-formal:
 	@mkdir -p $(BUILD)/cal/formal
+	sby -f --prefix $(BUILD)/cal/formal/vmt_cal_frame_fifo formal/cal/vmt_cal_frame_fifo.sby
 	for proof in $(CAL_PROOFS); do \
 	  sby -f --prefix $(BUILD)/cal/formal/$$proof formal/cal/mutants/$$proof.sby || exit 1; done
 
