@@ -131,6 +131,17 @@ The unit benches are listed in the following table.
              saturation, back-to-back crossings, at both parameter sets
    ========  ==============================================================
 
+2.1 Formal proofs
+-----------------
+
+``make cal-formal`` proves with SymbiYosys that the frame builder's FIFO
+(``vmt_cal_frame_fifo``) returns every pushed word exactly once, in order and
+unchanged, with its count, full and empty flags consistent, at depths 2, 3
+and 4 and a width of 4 bits, unbounded by k-induction. A word is tracked by a
+free select input, so the proof covers every word. The same properties run as
+concurrent assertions in the bound checker in every simulation. The target
+also runs the equivalence proofs of the surviving test bugs.
+
 3 Results
 =========
 

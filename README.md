@@ -244,11 +244,11 @@ RAM wrapper with the muon processor.
 
 `make cal-ci` runs `cal-lint` (Verilator -Wall, slang and Verible),
 `cal-test` (the model's self-tests, four unit benches and the top-level
-cocotb tests), `cal-elab` (structural checks), `cal-formal` (equivalence
-proofs of the surviving test bugs) and `cal-mutants` (the deliberate test
-bugs of dv/cal/mutants/). `make cal-coverage` measures line and branch
-coverage under Verilator, and `make cal-synth` synthesizes the block at the
-slow corner. Both run outside CI.
+cocotb tests), `cal-elab` (structural checks), `cal-formal` (SymbiYosys
+proofs of the frame FIFO and the equivalence proofs of the surviving test
+bugs), `cal-mutants` (the deliberate test bugs of dv/cal/mutants/) and
+`cal-coverage` (line and branch coverage under Verilator). `make cal-synth`
+synthesizes the block at the slow corner outside CI.
 
 ### Measured results
 
@@ -268,6 +268,7 @@ targets are those of the block's specification.
 | Cells, registers, area | | 389,395 cells, 109,467 registers, 76,341 um2 | `make cal-synth` |
 | Line coverage of rtl/cal/ under Verilator, same testbenches | 90 % | 99.1 % (349 of 352), no exclusions | `make cal-coverage` |
 | Branch coverage of rtl/cal/ under Verilator, same testbenches | 90 % | 100 % (398 of 398), no exclusions | `make cal-coverage` |
+| Frame FIFO order, nothing lost or duplicated, at depths 2, 3 and 4 | proved | proved unbounded (k-induction) | `make cal-formal` |
 | Mutants of 30 | 30, at most two waived | 26 killed, 4 proved equivalent (C02, C26, C28, C31), none waived without proof | `make cal-mutants`, `make cal-formal` |
 
 The three uncovered line points are the body of a constant function of the
