@@ -608,6 +608,11 @@ The checks of ``vmt_cal_frame_chk`` are listed in the following table.
                        header and results, done record against the frame
    ==================  ==========================================================
 
+Every instance of the small FIFO ``vmt_cal_frame_fifo`` also carries
+``vmt_cal_frame_fifo_chk``, which tracks one pushed word at a time and checks
+that it leaves exactly once, in order and unchanged, with the count, full and
+empty flags consistent. The same properties are proved by ``make cal-formal``.
+
 10.7 Register file
 ------------------
 
