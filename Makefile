@@ -174,6 +174,9 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 
 # Proves an existing layout again, for example after a change of the job.
 $(addprefix pnr-eq-,$(PNR_UNITS)): pnr-eq-%:
+	$(call pnr_equivalence,$*,$(SLOW_LIBS),$(BUILD)/pnr/$*,$(PNR_PARTS_$*))
+
+# ============================================================================
 # Calorimeter trigger
 # ============================================================================
 CAL_TOP      := vmt_cal_top
@@ -249,7 +252,3 @@ cal-formal:
 cal-synth:
 	@mkdir -p $(BUILD)/cal/synth
 	$(call synth_run,$(CAL_TOP),$(CAL_RTL_F),syn/vmt_cal_top.sdc,$(BUILD)/cal/synth,$(SLOW_LIBS),$(PERIOD_PS),syn/cal_slack_waivers.txt,$(CAL_SYNTH_UNITS))
-=======
-	$(call pnr_equivalence,$*,$(SLOW_LIBS),$(BUILD)/pnr/$*,$(PNR_PARTS_$*))
-
-# =====================================================================
