@@ -62,6 +62,7 @@ module vmt_track_engine
   localparam int unsigned ISSUE_TO_LOOKUP = 6;
   localparam int unsigned NUM_SCALES = 1 << REGION_W;
   localparam int unsigned NUM_CAND = 2 * NUM_M1_WIN;
+  localparam int unsigned M2_EDGE_COPIES = 4;  // scale copies for the M2 field edges
 
   typedef logic signed [DX_W-1:0] dx_t;
   typedef logic signed [BOUND_W-1:0] bound_t;
@@ -231,25 +232,26 @@ module vmt_track_engine
   // ==========================================================================
   // The limits and the one-hot M1 regions are registered at the load, so the
   // first seed can issue in the next cycle with the shifters off its paths.
-  logic [  REGION_W-1:0]                 load_region;
-  logic [     LIM_W-1:0]                 m1_limit_x;  // doubled, against 2X - E
-  logic [     LIM_W-1:0]                 m2_limit_x;
-  logic [     LIM_W-1:0]                 m4_limit_x;
-  logic [     LIM_W-1:0]                 m5_limit_x;
-  logic [     LIM_W-1:0]                 m1_limit_y;
-  logic [     LIM_W-1:0]                 m2_limit_y;
-  logic [     LIM_W-1:0]                 m4_limit_y;
-  logic [     LIM_W-1:0]                 m5_limit_y;
-  logic [NUM_M1_WIN-1:0][NUM_SCALES-1:0] m1_scale;
-  logic [NUM_M1_WIN-1:0][           2:0] m1_shift;  // r + 1
-  logic [NUM_M1_WIN-1:0][           2:0] m1_split_shift;  // r + 2
-  logic [NUM_M1_WIN-1:0][      FINE_W:0] m1_round;  // 2^(r+1)
-  logic [NUM_SCALES-1:0]                 m2_scale;
+  logic [      REGION_W-1:0]                 load_region;
+  logic [         LIM_W-1:0]                 m1_limit_x;  // doubled, against 2X - E
+  logic [         LIM_W-1:0]                 m2_limit_x;
+  logic [         LIM_W-1:0]                 m4_limit_x;
+  logic [         LIM_W-1:0]                 m5_limit_x;
+  logic [         LIM_W-1:0]                 m1_limit_y;
+  logic [         LIM_W-1:0]                 m2_limit_y;
+  logic [         LIM_W-1:0]                 m4_limit_y;
+  logic [         LIM_W-1:0]                 m5_limit_y;
+  logic [    NUM_M1_WIN-1:0][NUM_SCALES-1:0] m1_scale;
+  logic [    NUM_M1_WIN-1:0][           2:0] m1_shift;  // r + 1
+  logic [    NUM_M1_WIN-1:0][           2:0] m1_split_shift;  // r + 2
+  logic [    NUM_M1_WIN-1:0][      FINE_W:0] m1_round;  // 2^(r+1)
+  logic [    NUM_SCALES-1:0]                 m2_scale;
+  // marked keep, or synthesis merges the copies back into m2_scale
   (* keep *)
-  logic [NUM_SCALES-1:0]                 m2_edge_scale;  // copy for the field edges
-  logic [NUM_SCALES-1:0]                 m4_scale;
-  logic [NUM_SCALES-1:0]                 m5_scale;
-  logic [           2:0]                 offset_shift;  // r3 + 2
+  logic [M2_EDGE_COPIES-1:0][NUM_SCALES-1:0] m2_edge_scale;
+  logic [    NUM_SCALES-1:0]                 m4_scale;
+  logic [    NUM_SCALES-1:0]                 m5_scale;
+  logic [               2:0]                 offset_shift;  // r3 + 2
 
   assign load_region = pool_eng_cand.geo[GEO_M3].region;
 
@@ -263,11 +265,13 @@ module vmt_track_engine
       m2_limit_y <= LIM_W'(pool_eng_foi_y[FOI_M2]) << load_region;
       m4_limit_y <= LIM_W'(pool_eng_foi_y[FOI_M4]) << load_region;
       m5_limit_y <= LIM_W'(pool_eng_foi_y[FOI_M5]) << load_region;
-      m2_scale <= NUM_SCALES'(1) << pool_eng_cand.geo[REF_M2].region;
-      // The field edges read a copy of their own, which halves the load on
-      // each copy so that the edges settle in the cycle after the load. The
-      // copy is marked keep, or synthesis would join it with m2_scale.
-      m2_edge_scale <= NUM_SCALES'(1) << pool_eng_cand.geo[REF_M2].region;
+      m2_scale   <= NUM_SCALES'(1) << pool_eng_cand.geo[REF_M2].region;
+      // The field edges read copies of their own, each for four columns, to
+      // keep the scale fanout low enough for the edges to settle in the cycle
+      // after the load.
+      for (int copy = 0; copy < M2_EDGE_COPIES; copy++) begin
+        m2_edge_scale[copy] <= NUM_SCALES'(1) << pool_eng_cand.geo[REF_M2].region;
+      end
       m4_scale <= NUM_SCALES'(1) << pool_eng_cand.geo[geo_of_ref(REF_M4)].region;
       m5_scale <= NUM_SCALES'(1) << pool_eng_cand.geo[geo_of_ref(REF_M5)].region;
       offset_shift <= 3'(load_region) + 3'd2;
@@ -396,6 +400,7 @@ module vmt_track_engine
 
   vmt_track_field #(
       .NUM_SCALES(NUM_SCALES),
+      .NUM_COPIES(M2_EDGE_COPIES),
       .DX_W      (DX_W),
       .LIM_W     (LIM_W),
       .NUM_REF   (NUM_REF),

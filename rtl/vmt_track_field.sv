@@ -7,6 +7,7 @@ module vmt_track_field
   import vmt_pkg::*;
 #(
     parameter int unsigned NUM_SCALES = 4,
+    parameter int unsigned NUM_COPIES = 4,
     parameter int unsigned DX_W = 14,
     parameter int unsigned LIM_W = 10,
     parameter int unsigned NUM_REF = 7,
@@ -17,24 +18,24 @@ module vmt_track_field
     input logic clk,
 
     // field half-widths and scales of the candidate, the cycle after its load
-    input logic                                eng_fld_load,
-    input logic [     LIM_W-1:0]               eng_fld_m2_limit_x,
-    input logic [     LIM_W-1:0]               eng_fld_m4_limit_x,
-    input logic [     LIM_W-1:0]               eng_fld_m5_limit_x,
-    input logic [     LIM_W-1:0]               eng_fld_m1_limit_y,
-    input logic [     LIM_W-1:0]               eng_fld_m2_limit_y,
-    input logic [     LIM_W-1:0]               eng_fld_m4_limit_y,
-    input logic [     LIM_W-1:0]               eng_fld_m5_limit_y,
-    input logic [NUM_SCALES-1:0]               eng_fld_m2_scale,
-    input logic [NUM_SCALES-1:0]               eng_fld_m4_scale,
-    input logic [NUM_SCALES-1:0]               eng_fld_m5_scale,
-    input logic [NUM_M1_WIN-1:0][REGION_W-1:0] eng_fld_m1_region,
-    input logic [  REGION_W-1:0]               eng_fld_m2_region,
-    input logic [  REGION_W-1:0]               eng_fld_m4_region,
-    input logic [  REGION_W-1:0]               eng_fld_m5_region,
-    input logic [PADS_LARGE-1:0]               eng_fld_m2_pads,
-    input logic [PADS_SMALL-1:0]               eng_fld_m4_pads,
-    input logic [PADS_SMALL-1:0]               eng_fld_m5_pads,
+    input logic                                  eng_fld_load,
+    input logic [     LIM_W-1:0]                 eng_fld_m2_limit_x,
+    input logic [     LIM_W-1:0]                 eng_fld_m4_limit_x,
+    input logic [     LIM_W-1:0]                 eng_fld_m5_limit_x,
+    input logic [     LIM_W-1:0]                 eng_fld_m1_limit_y,
+    input logic [     LIM_W-1:0]                 eng_fld_m2_limit_y,
+    input logic [     LIM_W-1:0]                 eng_fld_m4_limit_y,
+    input logic [     LIM_W-1:0]                 eng_fld_m5_limit_y,
+    input logic [NUM_COPIES-1:0][NUM_SCALES-1:0] eng_fld_m2_scale,
+    input logic [NUM_SCALES-1:0]                 eng_fld_m4_scale,
+    input logic [NUM_SCALES-1:0]                 eng_fld_m5_scale,
+    input logic [NUM_M1_WIN-1:0][  REGION_W-1:0] eng_fld_m1_region,
+    input logic [  REGION_W-1:0]                 eng_fld_m2_region,
+    input logic [  REGION_W-1:0]                 eng_fld_m4_region,
+    input logic [  REGION_W-1:0]                 eng_fld_m5_region,
+    input logic [PADS_LARGE-1:0]                 eng_fld_m2_pads,
+    input logic [PADS_SMALL-1:0]                 eng_fld_m4_pads,
+    input logic [PADS_SMALL-1:0]                 eng_fld_m5_pads,
 
     // stage 2 seed bases, 2 o(sector) - P3 less the seed step
     input logic                         eng_fld_valid,
@@ -52,6 +53,7 @@ module vmt_track_field
 );
 
   localparam int unsigned BOUND_W = LIM_W + 1;  // pad step less or plus a half-width
+  localparam int unsigned COPY_COLS = PADS_SMALL / NUM_COPIES;
 
   typedef logic signed [DX_W-1:0] dx_t;
   typedef logic signed [BOUND_W-1:0] bound_t;
@@ -130,9 +132,13 @@ module vmt_track_field
       m4_region <= eng_fld_m4_region;
       m5_region <= eng_fld_m5_region;
       for (int col = 0; col < PADS_SMALL; col++) begin
-        m2_step_less[col]  <= step_less_at(col, eng_fld_m2_scale);
-        m2_bound_high[col] <= step_at(col, eng_fld_m2_scale) + ~bound_t'(eng_fld_m2_limit_x);
-        m2_bound_low[col]  <= step_at(col, eng_fld_m2_scale) + bound_t'(eng_fld_m2_limit_x);
+        m2_step_less[col] <= step_less_at(col, eng_fld_m2_scale[col/COPY_COLS]);
+        m2_bound_high[col] <= step_at(
+            col, eng_fld_m2_scale[col/COPY_COLS]
+        ) + ~bound_t'(eng_fld_m2_limit_x);
+        m2_bound_low[col] <= step_at(
+            col, eng_fld_m2_scale[col/COPY_COLS]
+        ) + bound_t'(eng_fld_m2_limit_x);
       end
       for (int row = 0; row < 2; row++) begin
         m2_row_high[row] <= bound_t'(pad_step(
