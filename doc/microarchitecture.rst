@@ -202,7 +202,7 @@ except its LAST_ID field, which is read from the identifier of the crossing
 register because that register is loaded with the same value at every
 broadcast.
 
-``make synth`` reports a worst slack before repair of +68.5 ps at 2,500 ps for
+``make synth`` reports a worst slack before repair of +151.7 ps at 2,500 ps for
 the endpoints of ``u_align`` (ideal clocks, slow corner).
 
 7 Tracking pool
@@ -241,8 +241,11 @@ seeds, to keep the shifters and the field limits off the seed paths. The field
 limits, the one-hot regions and the steps of the first seed are registered at
 the load, so the first seed can issue in the next cycle. The field edge tables
 of the M2, M4 and M5 columns and of the M1 and M2 rows follow in the cycle
-after the load, before the first seed reaches stage 2. Later seeds take their
-steps from a register filled in the idle cycle between two issues.
+after the load, before the first seed reaches stage 2. The 48 M2 column edges
+read the one-hot M2 scale from four registers of their own, one for every four
+columns, because a single register cannot drive the decode of all the edges in
+that cycle. Later seeds take their steps from a register filled in the idle
+cycle between two issues.
 
 A field test against such a table is the sign of one sum. Column c of a
 station is in the field when base + step(c) − limit − 1 < 0 and base +

@@ -69,7 +69,7 @@ behind each target are listed in tools/README.rst.
 ## Layout
 
 `make pnr` places and routes the design unit by unit, because the whole design
-holds about 504,000 cells (`make synth`) and a block past 40,000 cells must be
+holds about 510,000 cells (`make synth`) and a block past 40,000 cells must be
 laid out at a reduced size or in parts. Each unit top is synthesized alone,
 placed and routed from one configuration (syn/config.mk) and the constraint
 files syn/vmt_top.sdc and syn/vmt_reset.sdc at 2,500 ps, timed at the slow
@@ -139,9 +139,9 @@ targets are the requirements' figures.
 | Crossings lost per fault over 20,000 random crossings, 140 and 150 cycles of lane skew | at most 128 | at most 127 (mean 69.3) and at most 126 (mean 67.2) | `make test` (same tests) |
 | Crossings lost by one duplicated word on a lane holding 16 words at a pop (150 cycles of skew) | at most 128 | up to 142 (known issue) | `make test` (test_dup_lead_lane_steady_jitter) |
 | Engine load to result, 16 M3 pads hit and every station full | at most 40 cycles | 39 to 40 cycles | `make test` (unit/track test_worst_case) |
-| Worst slack at 2,500 ps, slow corner, ideal clock, before repair, and total negative slack | not negative | +68.5 ps (alignment lane FIFO read pointer) over the 129,896 endpoints without a waiver. The 10 waived endpoints, the M2 field edges of one tracking engine, reach -135.8 ps and -559.5 ps in total (known issue) | `make synth` |
-| Slack at 2,500 ps, slow corner, layout estimate after repair | not negative | +9 ps | `make synth` |
-| Cells, registers, area | | 504,168 cells, 110,731 registers, 88,635 um2 | `make synth` |
+| Worst slack at 2,500 ps, slow corner, ideal clock, before repair, and total negative slack | not negative | +76.5 ps (tracking engine M1 offsets into stage 3) over all 130,674 endpoints without a waiver, total negative slack 0 ps | `make synth` |
+| Slack at 2,500 ps, slow corner, layout estimate after repair | not negative | +2 ps | `make synth` |
+| Cells, registers, area | | 509,879 cells, 111,499 registers, 89,226 um2 | `make synth` |
 | Synthesized netlist against the model, 50 random crossings from unknown state | pass | pass, 64 words, 6,752 cycles | `make gl-top` |
 | Control outputs known after reset from unknown state, 2,000 cycles | all known | all known, 6 APB transfers | `make gl-reset` |
 | Decision ring and abort path at four slots | proved | proved unbounded (k-induction) | `make formal` |
@@ -165,11 +165,12 @@ asynchronous reset pin. Every net is routed in every unit.
 | vmt_dispatch | full size | 77,469 | 14,939 | +1,162.2 | +1,477.5 | +18.1 | +16.0 | +1,442.5 | +1,821.9 | +83.9 | +83.3 | 0 | proved |
 | vmt_ident | full size | 220,108 | 30,206 | +1,217.6 | +1,420.5 | +16.8 | +11.2 | +1,382.3 | +1,737.1 | +126.8 | +140.9 | 0 | proved |
 
-Cells are counted after layout, without fill and tap cells. Every unit was
-laid out from the RTL of this release. The alignment unit holds more cells
-and area than its flat layout (98,554 cells, 12,892 um2, `make pnr-align`
-without parts), because every copy of its lane FIFO takes the buffers and
-sizes that the worst copy needs.
+Cells are counted after layout, without fill and tap cells. Every unit except
+vmt_track_pool was laid out from the RTL of this release. The vmt_track_pool
+layout predates the four copies of the M2 edge scale in each engine. The
+alignment unit holds more cells and area than its flat layout (98,554 cells,
+12,892 um2, `make pnr-align` without parts), because every copy of its lane
+FIFO takes the buffers and sizes that the worst copy needs.
 
 ## Known issues
 
@@ -180,5 +181,4 @@ sizes that the worst copy needs.
 | The alignment unit is proved in parts, not as one routed netlist | the flat routed netlist ended undecided (exit 2) after 2,858 s, when its search for a relation between the registers used up its share of the 3,600 s budget, with the wait counter and the status word already reduced to the state they need. The parts proof relies on every lane FIFO instance of the routed netlist being the one shared module, and the shared layout takes 24 % more cells and 14 % more area than the flat one |
 | The tracking pool is laid out with two of its eight engines | the unit is past 40,000 cells at full size, and ENGINES is the parameter that reduces it. The top level, which only wires the units, the reset synchronizer and the cycle stamp, is not laid out |
 | The gate-level test runs 50 crossings | the simulator runs the netlist at 2 to 6 cycles per second with the testbench attached, so a longer run takes hours |
-| The M2 field edges of one tracking engine miss the clock before repair by up to 135.8 ps, and are waived in syn/slack_waivers.txt | synthesis leaves the decode of the one-hot M2 scale that sets the 48 edges on the smallest cells, and high-fanout nets are not buffered before repair. A scale register of the edges' own brought the miss from 96 endpoints in several engines (-178.7 ps) to 10 in one engine. The layout of the tracking pool meets the clock with +1,169.8 ps (`make pnr-track_pool`). Slack before repair moves by up to 400 ps between synthesis runs for this reason |
 | The counter saturation of the 32-bit event counters is not reached at the top level | it is tested in the counter unit bench at 12 bits, and that bench is not part of the coverage run, so two lines of vmt_regs_counter count as uncovered |
