@@ -321,19 +321,25 @@ A candidate's ET is V. HCAL saturation plays no part in the e/γ finder.
 ============
 
 Tower blocks TB(a, b), for a and b in 0 to 11, are the sums of T over rows 2a,
-2a + 1 and columns 2b, 2b + 1 (11 bits). The jet sum J(a, b), for a and b in
-1 to 10, is the sum of TB over a − 1 to a + 1 and b − 1 to b + 1, a 6 by 6
-tower square (15 bits). For each (a, b):
+2a + 1 and columns 2b, 2b + 1 (11 bits). A block is saturated when one of its
+four towers is saturated, and its compare value VB is then 2047, otherwise
+VB = TB(a, b). Jets are seeded on their central block at the positions (a, b)
+with a and b in 2 to 9. Blocks in rows or columns 1 and 10 serve as neighbours
+and jet towers only. For each position:
 
-- the jet is saturated when one of its 36 towers is saturated, and its compare
-  value V is then 32767, otherwise V = J(a, b);
-- positions with a and b in 2 to 9 are reported, and the others serve as
-  neighbours only;
-- a reported position is a candidate when V is a local maximum over its eight
-  neighbours (a ± 1, b ± 1) with the tie rule of section 6, and either
-  TB(a, b) ≥ JET_SEED or the jet is saturated.
+- the jet sum J(a, b) is the sum of TB over rows a − 1 to a + 1 and columns
+  b − 1 to b + 1, a 6 by 6 tower square (15 bits);
+- the jet is saturated when one of its 36 towers is saturated, and its ET is
+  then 32767, otherwise J(a, b);
+- the position is a candidate when VB(a, b) is a local maximum over the eight
+  neighbouring blocks (a ± 1, b ± 1) with the tie rule of section 6, and
+  VB(a, b) ≥ JET_SEED.
 
-A candidate's ET is V.
+A candidate's ET is its jet ET, and the sorter and the HT sum take that value.
+A saturated block passes the seed and wins against every unsaturated
+neighbour. A deposit inside the core that passes JET_SEED gives a jet at its
+largest block however small the deposit is. Two jets whose central blocks are
+two blocks apart share towers, and both are reported.
 
 8 Sorting, sums and frame
 =========================
