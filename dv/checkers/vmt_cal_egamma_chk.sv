@@ -24,6 +24,24 @@ module vmt_cal_egamma_chk
     input cal_eg_t   [CAL_EG_ANCHORS-1:0] eg_cand
 );
 
+  // ==========================================================================
+  // Reset gate
+  // ==========================================================================
+  // Reset loads a key rather than a single bit, so that no random start state
+  // passes for a reset and nothing is checked before the first one.
+  localparam logic [31:0] RESET_KEY = 32'h6a09_e667;
+
+  logic [31:0] reset_key_q;
+  logic        reset_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_key_q <= RESET_KEY;
+    end
+  end
+
+  assign reset_seen = reset_key_q == RESET_KEY;
+
   localparam int unsigned ROW_ANCHORS = CAL_CORE_SIZE;
   localparam logic [CAL_EG_ET_W-1:0] CLUSTER_MAX = CAL_EG_ET_W'(4 * (int'(CAL_ENERGY_SAT) - 1));
 
@@ -41,11 +59,11 @@ module vmt_cal_egamma_chk
   end
 
   ast_step_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) eg_step == step_line[LATENCY-1])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) eg_step == step_line[LATENCY-1])
   else $error("eg_step %h differs from grid_step %0d cycles before", eg_step, LATENCY);
 
   ast_idle_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) !eg_step.valid |-> eg_cand == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !eg_step.valid |-> eg_cand == '0)
   else $error("candidates without a phase");
 
   // ==========================================================================
@@ -56,27 +74,27 @@ module vmt_cal_egamma_chk
     localparam logic [CAL_EG_POS_W-1:0] PHI = CAL_EG_POS_W'(k % ROW_ANCHORS);
 
     ast_empty_zero :
-    assert property (@(posedge clk) disable iff (!rst_n) !eg_cand[k].valid |-> eg_cand[k] == '0)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !eg_cand[k].valid |-> eg_cand[k] == '0)
     else $error("entry %0d has fields without a candidate", k);
 
     ast_position :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         eg_cand[k].valid |-> eg_cand[k].eta == {eg_step.phase, ROW} && eg_cand[k].phi == PHI)
     else $error("entry %0d reports eta %0d phi %0d", k, eg_cand[k].eta, eg_cand[k].phi);
 
     ast_seed :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         eg_cand[k].valid |-> eg_cand[k].et >= regs_cfg[eg_step.bank].eg_seed)
     else $error("entry %0d below EG_SEED with et %0d", k, eg_cand[k].et);
 
     // Four unsaturated towers reach 1016 at most, so 1023 means saturated.
     ast_et_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         eg_cand[k].valid |-> eg_cand[k].et <= CLUSTER_MAX || eg_cand[k].et == CAL_EG_ET_SAT)
     else $error("entry %0d has et %0d", k, eg_cand[k].et);
 
     ast_saturated_flag :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         eg_cand[k].valid && eg_cand[k].et == CAL_EG_ET_SAT |-> eg_cand[k].sat_any)
     else $error("entry %0d saturated without sat_any", k);
   end
@@ -88,19 +106,19 @@ module vmt_cal_egamma_chk
   // anchors, and both anchor rows of a phase are side by side.
   for (genvar q = 0; q < ROW_ANCHORS; q++) begin : g_pair
     ast_pair_below :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         !(eg_cand[q].valid && eg_cand[q+ROW_ANCHORS].valid))
     else $error("candidates at column %0d of both anchor rows", q);
 
     if (q + 1 < ROW_ANCHORS) begin : g_right
       ast_pair_right :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           !(eg_cand[q].valid && eg_cand[q+1].valid) &&
           !(eg_cand[q+ROW_ANCHORS].valid && eg_cand[q+ROW_ANCHORS+1].valid))
       else $error("candidates at columns %0d and %0d of one row", q, q + 1);
 
       ast_pair_diagonal :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           !(eg_cand[q].valid && eg_cand[q+ROW_ANCHORS+1].valid) &&
           !(eg_cand[q+1].valid && eg_cand[q+ROW_ANCHORS].valid))
       else $error("diagonal candidates at columns %0d and %0d", q, q + 1);

@@ -58,6 +58,24 @@ module vmt_cal_frame_chk
     input logic [      CAL_TS_W-1:0] head_release
 );
 
+  // ==========================================================================
+  // Reset gate
+  // ==========================================================================
+  // Reset loads a key rather than a single bit, so that no random start state
+  // passes for a reset and nothing is checked before the first one.
+  localparam logic [31:0] RESET_KEY = 32'h6a09_e667;
+
+  logic [31:0] reset_key_q;
+  logic        reset_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_key_q <= RESET_KEY;
+    end
+  end
+
+  assign reset_seen = reset_key_q == RESET_KEY;
+
   // Crossings are numbered from reset and kept for 128 crossings, twice the
   // queue depth.
   localparam int unsigned SEQ_W = 7;
@@ -256,50 +274,50 @@ module vmt_cal_frame_chk
   // FIFOs and queue
   // ==========================================================================
   ast_header_room :
-  assert property (@(posedge clk) disable iff (!rst_n) align_xing_valid && header_full |-> assemble)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) align_xing_valid && header_full |-> assemble)
   else $error("header FIFO overflow");
 
   ast_core_room :
-  assert property (@(posedge clk) disable iff (!rst_n) grid_core_valid && core_full |-> assemble)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) grid_core_valid && core_full |-> assemble)
   else $error("core saturation FIFO overflow");
 
   ast_eg_room :
-  assert property (@(posedge clk) disable iff (!rst_n) eg_valid && eg_full |-> assemble)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) eg_valid && eg_full |-> assemble)
   else $error("e/gamma result FIFO overflow");
 
   ast_jet_room :
-  assert property (@(posedge clk) disable iff (!rst_n) jet_valid && jet_full |-> assemble)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) jet_valid && jet_full |-> assemble)
   else $error("jet result FIFO overflow");
 
   ast_sums_room :
-  assert property (@(posedge clk) disable iff (!rst_n) sums_valid && sums_full |-> assemble)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sums_valid && sums_full |-> assemble)
   else $error("sums FIFO overflow");
 
   // A result never comes ahead of the header of its crossing.
   ast_results_behind_header :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       32'(core_level) <= 32'(header_level) && 32'(eg_level) <= 32'(header_level) &&
           32'(jet_level) <= 32'(header_level) && 32'(sums_level) <= 32'(header_level))
   else $error("result pulse without a crossing");
 
   ast_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) write_q |-> queue_level != QUEUE_FULL)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) write_q |-> queue_level != QUEUE_FULL)
   else $error("frame queue overflow");
 
   ast_queue_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(write_q && queue_fetch))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(write_q && queue_fetch))
   else $error("queue write and head read in one cycle");
 
   // The results of every crossing are queued the same number of cycles
   // after its pop.
   ast_depth_fixed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       write_q |-> write_depth <= CAL_TS_W'(CAL_DEPTH_MAX) &&
           (!depth_seen_q || write_depth == depth_q))
   else $error("crossing queued %0d cycles after its pop", $sampled(write_depth));
 
   ast_head_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       head_valid |-> (head_release - stamp) != '0 &&
           (head_release - stamp) <= CAL_TS_W'(CAL_LAT_MAX))
   else
@@ -309,43 +327,43 @@ module vmt_cal_frame_chk
   // Release
   // ==========================================================================
   ast_release_due :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pending_q != '0 && stamp == header_mem[sent_seq_q].release_ts |-> frm_first)
   else $error("frame of id %0d missed its release", $sampled(header_mem[sent_seq_q].id));
 
   ast_release_exact :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       frm_first |-> pending_q != '0 && stamp == header_mem[sent_seq_q].release_ts)
   else $error("frame started at stamp %0d outside its release", $sampled(stamp));
 
   ast_release_not_passed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pending_q != '0 |-> (header_mem[sent_seq_q].release_ts - stamp) <= CAL_TS_W'(CAL_LAT_MAX))
   else $error("release of id %0d passed", $sampled(header_mem[sent_seq_q].id));
 
   ast_results_in :
-  assert property (@(posedge clk) disable iff (!rst_n) frm_first |-> written_seq_q != sent_seq_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) frm_first |-> written_seq_q != sent_seq_q)
   else $error("frame started before it was queued");
 
   // ==========================================================================
   // Frame shape
   // ==========================================================================
   ast_beat_continues :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       frm_valid && !frm_first |-> last_valid_q && last_beat_q < LAST_BEAT)
   else $error("beat without a first beat");
 
   ast_frame_whole :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       last_valid_q && last_beat_q < LAST_BEAT |-> frm_valid && !frm_first)
   else $error("frame cut short after beat %0d", $sampled(last_beat_q));
 
   ast_first_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) frm_first |-> frm_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) frm_first |-> frm_valid)
   else $error("first beat without valid");
 
   ast_done_timing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       frame_done_valid == (last_valid_q && last_beat_q == LAST_BEAT))
   else $error("frame done outside the cycle after the last beat");
 
@@ -353,11 +371,11 @@ module vmt_cal_frame_chk
   // Frame contents
   // ==========================================================================
   ast_beat_data :
-  assert property (@(posedge clk) disable iff (!rst_n) frm_valid |-> frm_data == expect_frame[beat])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) frm_valid |-> frm_data == expect_frame[beat])
   else $error("beat %0d is %h", $sampled(beat), $sampled(frm_data));
 
   ast_done_record :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       frame_done_valid |-> frame_done.flags == sent_flags_q && frame_done.bank == sent_bank_q)
   else $error("frame done record differs from its frame");
 

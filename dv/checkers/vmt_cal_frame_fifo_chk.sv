@@ -29,6 +29,24 @@ module vmt_cal_frame_fifo_chk #(
     input logic [PTR_W-1:0] read_ptr
 );
 
+  // ==========================================================================
+  // Reset gate
+  // ==========================================================================
+  // Reset loads a key rather than a single bit, so that no random start state
+  // passes for a reset and nothing is checked before the first one.
+  localparam logic [31:0] RESET_KEY = 32'h6a09_e667;
+
+  logic [31:0] reset_key_q;
+  logic        reset_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_key_q <= RESET_KEY;
+    end
+  end
+
+  assign reset_seen = reset_key_q == RESET_KEY;
+
   localparam int unsigned SUM_W = COUNT_W + 1;
   localparam logic [COUNT_W-1:0] COUNT_FULL = COUNT_W'(DEPTH);
   localparam logic [SUM_W-1:0] SUM_DEPTH = SUM_W'(DEPTH);
@@ -81,41 +99,41 @@ module vmt_cal_frame_fifo_chk #(
   // Use by the frame builder
   // ==========================================================================
   ast_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) push && full |-> pop)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) push && full |-> pop)
   else $error("push into a full FIFO");
 
   ast_pop_held :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pop |-> !empty)
   else $error("pop of an empty FIFO");
 
   // ==========================================================================
   // Count and flags
   // ==========================================================================
   ast_count :
-  assert property (@(posedge clk) disable iff (!rst_n) count == level_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) count == level_q)
   else $error("count %0d after %0d words in", $sampled(count), $sampled(level_q));
 
   ast_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_FULL)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) count <= COUNT_FULL)
   else $error("count %0d past the depth", $sampled(count));
 
   ast_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) empty == (count == '0))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) empty == (count == '0))
   else $error("empty flag differs from count %0d", $sampled(count));
 
   ast_full :
-  assert property (@(posedge clk) disable iff (!rst_n) full == (count == COUNT_FULL))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) full == (count == COUNT_FULL))
   else $error("full flag differs from count %0d", $sampled(count));
 
   // ==========================================================================
   // Order and data
   // ==========================================================================
   ast_tracked_held :
-  assert property (@(posedge clk) disable iff (!rst_n) tracked_q |-> ahead_q < count)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tracked_q |-> ahead_q < count)
   else $error("tracked word lost with %0d ahead", $sampled(ahead_q));
 
   ast_tracked_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tracked_q && ahead_q == '0 |-> head == tracked_data_q)
   else $error("head %h where %h was pushed", $sampled(head), $sampled(tracked_data_q));
 
@@ -123,18 +141,18 @@ module vmt_cal_frame_fifo_chk #(
   // Storage
   // ==========================================================================
   ast_pointer_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       SUM_W'(read_ptr) < SUM_DEPTH && SUM_W'(write_ptr) < SUM_DEPTH)
   else $error("pointer past the depth");
 
   ast_pointers :
-  assert property (@(posedge clk) disable iff (!rst_n) write_ptr == ring(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) write_ptr == ring(
       SUM_W'(read_ptr) + SUM_W'(count)
   ))
   else $error("write pointer %0d, read pointer %0d", $sampled(write_ptr), $sampled(read_ptr));
 
   ast_tracked_stored :
-  assert property (@(posedge clk) disable iff (!rst_n) tracked_q |-> tracked_slot == tracked_data_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tracked_q |-> tracked_slot == tracked_data_q)
   else $error("tracked word overwritten");
 
 endmodule

@@ -32,6 +32,24 @@ module vmt_cal_grid_chk
     input logic                                              grid_core_sat
 );
 
+  // ==========================================================================
+  // Reset gate
+  // ==========================================================================
+  // Reset loads a key rather than a single bit, so that no random start state
+  // passes for a reset and nothing is checked before the first one.
+  localparam logic [31:0] RESET_KEY = 32'h6a09_e667;
+
+  logic [31:0] reset_key_q;
+  logic        reset_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_key_q <= RESET_KEY;
+    end
+  end
+
+  assign reset_seen = reset_key_q == RESET_KEY;
+
   localparam int unsigned AGE_W = 4;
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
 
@@ -102,22 +120,22 @@ module vmt_cal_grid_chk
   assign step_phase = CAL_PHASE_W'(age - AGE_W'(1));
 
   ast_load_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       align_grid_valid |-> age >= AGE_W'(CAL_XING_CYCLES))
   else $error("grid load %0d cycles after the previous one", age);
 
   ast_step_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) grid_step.valid == step_due)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) grid_step.valid == step_due)
   else $error("grid_step.valid %0d at age %0d", grid_step.valid, age);
 
   ast_step_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       step_due |-> grid_step.phase == step_phase && grid_step.bank == model_bank)
   else $error("grid_step phase %0d bank %0d at age %0d", grid_step.phase, grid_step.bank, age);
 
   for (genvar w = 0; w < CAL_WINDOW_ROWS; w++) begin : g_window
     ast_window_row :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         step_due |-> grid_window[w] == model_cell[CAL_ROWS_PER_PHASE*step_phase+w])
     else $error("window row %0d differs from grid row %0d", w, CAL_ROWS_PER_PHASE * step_phase + w);
   end
@@ -140,18 +158,18 @@ module vmt_cal_grid_chk
   end
 
   ast_colsum_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       grid_colsum_valid == (age == AGE_W'(COLSUM_AGE)))
   else $error("grid_colsum_valid %0d at age %0d", grid_colsum_valid, age);
 
   ast_colsum_value :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       grid_colsum_valid |-> grid_colsum == model_colsum && grid_colsum_bank == model_bank &&
           grid_core_sat == model_core_sat)
   else $error("column sums, bank or core saturation differ from the loaded grid");
 
   ast_colsum_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !grid_colsum_valid |-> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !grid_colsum_valid |-> $stable(
       grid_colsum
   ) && $stable(
       grid_colsum_bank

@@ -23,6 +23,24 @@ module vmt_cal_jet_chk
     input cal_jet_t  [CAL_JETS_PER_PHASE-1:0] jet_cand
 );
 
+  // ==========================================================================
+  // Reset gate
+  // ==========================================================================
+  // Reset loads a key rather than a single bit, so that no random start state
+  // passes for a reset and nothing is checked before the first one.
+  localparam logic [31:0] RESET_KEY = 32'h6a09_e667;
+
+  logic [31:0] reset_key_q;
+  logic        reset_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_key_q <= RESET_KEY;
+    end
+  end
+
+  assign reset_seen = reset_key_q == RESET_KEY;
+
   localparam int unsigned LAST_PHASE = CAL_PHASES - 1;
 
   // ==========================================================================
@@ -39,16 +57,16 @@ module vmt_cal_jet_chk
   end
 
   ast_step_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n) jet_step.valid == step_line[LATENCY-1].valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) jet_step.valid == step_line[LATENCY-1].valid)
   else $error("jet step valid differs from the grid step %0d cycles before", LATENCY);
 
   ast_step_fields :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       jet_step.valid |-> jet_step == step_line[LATENCY-1])
   else $error("jet step phase or bank differs from the grid step");
 
   ast_grid_phase_next :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       grid_step.valid && grid_step.phase != CAL_PHASE_W'(LAST_PHASE) |=>
           grid_step.valid && grid_step.phase == $past(
       grid_step.phase
@@ -64,24 +82,24 @@ module vmt_cal_jet_chk
 
   for (genvar k = 0; k < CAL_JETS_PER_PHASE; k++) begin : g_cand
     ast_empty_zero :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         jet_step.valid && !jet_cand[k].valid |-> jet_cand[k] == '0)
     else $error("jet %0d of phase %0d not a candidate but has fields", k, jet_step.phase);
 
     ast_position :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         jet_step.valid && jet_cand[k].valid |->
             jet_cand[k].eta == jet_step.phase && jet_cand[k].phi == CAL_JET_POS_W'(k))
     else $error("jet %0d of phase %0d at the wrong position", k, jet_step.phase);
 
     // An unsaturated jet sum is at most 36 x 510, below the saturation value.
     ast_sat_et :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         jet_step.valid && jet_cand[k].valid |-> jet_cand[k].sat == (jet_cand[k].et == CAL_JET_ET_SAT))
     else $error("jet %0d of phase %0d: sat and ET disagree", k, jet_step.phase);
 
     ast_seed :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         jet_step.valid && jet_cand[k].valid |-> jet_cand[k].et >= CAL_JET_ET_W'(seed))
     else $error("jet %0d of phase %0d below JET_SEED", k, jet_step.phase);
   end
@@ -89,7 +107,7 @@ module vmt_cal_jet_chk
   // Of two neighbours at most one can be a local maximum.
   for (genvar k = 0; k + 1 < CAL_JETS_PER_PHASE; k++) begin : g_row_pair
     ast_row_neighbours :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         jet_step.valid |-> !(jet_cand[k].valid && jet_cand[k+1].valid))
     else $error("jets %0d and %0d of phase %0d both candidates", k, k + 1, jet_step.phase);
   end
@@ -127,7 +145,7 @@ module vmt_cal_jet_chk
 
   for (genvar k = 0; k < CAL_JETS_PER_PHASE; k++) begin : g_column
     ast_column_neighbours :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         jet_step.valid && prev_valid && jet_cand[k].valid |-> !above_cand[k])
     else $error("jet %0d of phase %0d next to a candidate of the phase before", k, jet_step.phase);
   end

@@ -51,24 +51,42 @@ module vmt_cal_regs_chk
     input logic     [  NUM_COUNTERS-1:0]                     cnt_clear
 );
 
+  // ==========================================================================
+  // Reset gate
+  // ==========================================================================
+  // Reset loads a key rather than a single bit, so that no random start state
+  // passes for a reset and nothing is checked before the first one.
+  localparam logic [31:0] RESET_KEY = 32'h6a09_e667;
+
+  logic [31:0] reset_key_q;
+  logic        reset_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_key_q <= RESET_KEY;
+    end
+  end
+
+  assign reset_seen = reset_key_q == RESET_KEY;
+
   localparam logic [INFLIGHT_W-1:0] INFLIGHT_MAX = INFLIGHT_W'(CAL_QUEUE_DEPTH);
 
   // ==========================================================================
   // APB4
   // ==========================================================================
   a_ready_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pready |-> psel && penable);
 
   a_error_with_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pslverr |-> pready);
 
   // Checked through reset on purpose, because no transfer may complete in it.
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready);
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |-> !pready);
 
   // Only a spy request that is not answered at once may add wait states.
   a_zero_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
   ) && $past(
       psel && !penable && (!regs_spy_req.valid || spy_regs_resp.ready)
@@ -76,76 +94,76 @@ module vmt_cal_regs_chk
 
   // Reads return the value of their access cycle.
   a_read_status_now :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pready && !pwrite && (paddr == 16'h0008) |-> prdata[14:8] == last_id);
 
   a_read_err_now :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pready && !pwrite && (paddr == 16'h000C) |-> prdata == 32'(err_q));
 
   a_spy_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       regs_spy_req.valid && !spy_regs_resp.ready |=> regs_spy_req.valid && $stable(
       regs_spy_req
   ));
 
   a_spy_request_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       regs_spy_req.valid && spy_regs_resp.ready |=> !regs_spy_req.valid);
 
   // ==========================================================================
   // Commit and banks
   // ==========================================================================
   a_flip_needs_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $changed(
       regs_active_bank
   ) |-> $past(
       commit_pending_q
   ));
 
   a_pending_clears_on_flip :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $fell(
       commit_pending_q
   ) |-> $changed(
       regs_active_bank
   ));
 
   a_ready_needs_empty_standby :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       regs_commit_ready |-> commit_pending_q && $past(
       commit_pending_q
   ) && (inflight_q[!regs_active_bank] == '0));
 
   a_standby_holds_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       regs_commit_ready |-> regs_cfg[!regs_active_bank] == shadow_q);
 
   a_commit_event_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) align_event.commit |-> regs_commit_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) align_event.commit |-> regs_commit_ready);
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     a_cfg_held_in_flight :
-    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $changed(
         regs_cfg[bank]
     ) |-> inflight_q[bank] == '0);
 
     a_inflight_bounded :
-    assert property (@(posedge clk) disable iff (!rst_n) inflight_q[bank] <= INFLIGHT_MAX);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) inflight_q[bank] <= INFLIGHT_MAX);
   end
 
   a_done_was_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       frame_done_valid |-> inflight_q[frame_done.bank] != '0);
 
   // ==========================================================================
   // Errors, interrupt and static registers
   // ==========================================================================
   a_irq_follows_err :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(err_q & irq_en_q));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) irq == |(err_q & irq_en_q));
 
   for (genvar flag = 0; flag < CAL_NUM_FLAGS; flag++) begin : g_flag
     a_err_sticky :
-    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $fell(
         err_q[flag]
     ) |-> $past(
         wr_err && apb_wdata_q[flag] && !(frame_done_valid && frame_done.flags[flag])
@@ -153,7 +171,7 @@ module vmt_cal_regs_chk
   end
 
   a_static_only_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $changed(
       lane_en_q
   ) || $changed(
       mask_q
@@ -166,7 +184,7 @@ module vmt_cal_regs_chk
   // ==========================================================================
   for (genvar counter = 0; counter < NUM_COUNTERS; counter++) begin : g_counter
     a_counter_steps :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
         rst_n
     ) && !$past(
         cnt_clear[counter]
@@ -177,13 +195,13 @@ module vmt_cal_regs_chk
     ) + 1));
 
     a_counter_clear :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         cnt_clear[counter] |=> cnt_value[counter] == '0);
   end
 
   // CNT_FRAMES counts in the cycle of frame_done, the cycle after the last beat.
   a_frame_counted_at_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       frame_done_valid && !cnt_clear[0] && (cnt_value[0] != '1) |=> cnt_value[0] == $past(
       cnt_value[0]
   ) + 1);

@@ -36,6 +36,24 @@ module vmt_cal_sort_chk
     input logic [CAL_TOP-1:0][ENTRY_W-1:0] running_q
 );
 
+  // ==========================================================================
+  // Reset gate
+  // ==========================================================================
+  // Reset loads a key rather than a single bit, so that no random start state
+  // passes for a reset and nothing is checked before the first one.
+  localparam logic [31:0] RESET_KEY = 32'h6a09_e667;
+
+  logic [31:0] reset_key_q;
+  logic        reset_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_key_q <= RESET_KEY;
+    end
+  end
+
+  assign reset_seen = reset_key_q == RESET_KEY;
+
   localparam int unsigned LAST_PHASE = CAL_PHASES - 1;
   localparam logic [CAL_COUNT_W-1:0] COUNT_MAX = '1;
   localparam int unsigned SUM_W = CAL_COUNT_W + 1;
@@ -55,7 +73,7 @@ module vmt_cal_sort_chk
   assign crossing_end = in_step.valid && in_step.phase == CAL_PHASE_W'(LAST_PHASE);
 
   ast_phase_next :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       in_step.valid && in_step.phase != CAL_PHASE_W'(LAST_PHASE) |=>
           in_step.valid && in_step.phase == $past(
       in_step.phase
@@ -63,7 +81,7 @@ module vmt_cal_sort_chk
   else $error("phase %0d not followed by the next phase", $past(in_step.phase));
 
   ast_phase_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !in_step.valid ##1 in_step.valid |-> in_step.phase == '0)
   else $error("crossing starts at phase %0d", in_step.phase);
 
@@ -96,16 +114,16 @@ module vmt_cal_sort_chk
   end
 
   ast_result_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid == end_line[LATENCY-1])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid == end_line[LATENCY-1])
   else $error("result valid differs from the last phase %0d cycles before", LATENCY);
 
   ast_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       out_valid |-> out_count == count_line[LATENCY-1])
   else $error("count %0d, reference %0d", out_count, count_line[LATENCY-1]);
 
   ast_result_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !out_valid |-> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !out_valid |-> $stable(
       {out_slot_valid, out_key, out_pos, out_data, out_count}
   ))
   else $error("result changed without a result pulse");
@@ -120,24 +138,24 @@ module vmt_cal_sort_chk
   assign slots_expected = out_count > CAL_COUNT_W'(CAL_TOP) ? 3'(CAL_TOP) : 3'(out_count);
 
   ast_slots_count :
-  assert property (@(posedge clk) disable iff (!rst_n) slots_used == slots_expected)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) slots_used == slots_expected)
   else $error("%0d slots filled with a count of %0d", slots_used, out_count);
 
   for (genvar slot = 0; slot < CAL_TOP; slot++) begin : g_slot
     ast_empty_zero :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         !out_slot_valid[slot] |-> out_key[slot] == '0 && out_pos[slot] == '0 && out_data[slot] == '0)
     else $error("empty slot %0d has fields", slot);
   end
 
   for (genvar slot = 0; slot + 1 < CAL_TOP; slot++) begin : g_order
     ast_slots_packed :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         out_slot_valid[slot+1] |-> out_slot_valid[slot])
     else $error("slot %0d filled after an empty slot", slot + 1);
 
     ast_slots_sorted :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         out_slot_valid[slot+1] |-> out_key[slot] > out_key[slot+1] ||
             (out_key[slot] == out_key[slot+1] && out_pos[slot] < out_pos[slot+1]))
     else $error("slots %0d and %0d out of order", slot, slot + 1);
@@ -152,12 +170,12 @@ module vmt_cal_sort_chk
 
   for (genvar slot = 0; slot + 1 < CAL_TOP; slot++) begin : g_running
     ast_running_packed :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         running[slot+1].valid |-> running[slot].valid)
     else $error("running slot %0d filled after an empty slot", slot + 1);
 
     ast_running_sorted :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         running[slot+1].valid |-> running[slot].key > running[slot+1].key ||
             (running[slot].key == running[slot+1].key && running[slot].pos <= running[slot+1].pos))
     else $error("running slots %0d and %0d out of order", slot, slot + 1);

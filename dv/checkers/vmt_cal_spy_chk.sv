@@ -43,6 +43,24 @@ module vmt_cal_spy_chk
     input logic [CAL_BEAT_IDX_W-1:0] out_beat_q
 );
 
+  // ==========================================================================
+  // Reset gate
+  // ==========================================================================
+  // Reset loads a key rather than a single bit, so that no random start state
+  // passes for a reset and nothing is checked before the first one.
+  localparam logic [31:0] RESET_KEY = 32'h6a09_e667;
+
+  logic [31:0] reset_key_q;
+  logic        reset_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_key_q <= RESET_KEY;
+    end
+  end
+
+  assign reset_seen = reset_key_q == RESET_KEY;
+
   localparam int unsigned LEVEL_W = $clog2(ADMIT_DEPTH + 1);
   localparam int unsigned SINCE_W = 4;
 
@@ -75,65 +93,65 @@ module vmt_cal_spy_chk
   // RAM ports
   // ==========================================================================
   a_input_port_single :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(
       {row_write_q, fetch_read, cmd_in_go}
   ));
 
   a_output_port_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !(beat_write && cmd_out_go));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(beat_write && cmd_out_go));
 
   a_record_not_overrun :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       in_record |-> !row_write_q && !fetch_q && !fetch_data_q);
 
   a_fetch_not_overrun :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       align_spy_fetch_valid |-> !fetch_q && !fetch_data_q);
 
   // ==========================================================================
   // Injection
   // ==========================================================================
   a_fetch_complete :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       since_fetch_q >= SINCE_W'(9) |-> !fetch_q && !fetch_data_q);
 
   a_lanes_held_at_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) since_fetch_q == SINCE_W'(10) |-> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) since_fetch_q == SINCE_W'(10) |-> $stable(
       spy_grid_lanes
   ));
 
   a_injected_pop_on_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       align_xing_valid && align_xing.injected |-> since_fetch_q == SINCE_W'(10));
 
   // ==========================================================================
   // Recording
   // ==========================================================================
   a_admit_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       align_xing_valid && !frm_first |-> level_q < LEVEL_W'(ADMIT_DEPTH));
 
   a_admit_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) frm_first |-> level_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) frm_first |-> level_q != '0);
 
   // An admitted frame writes all six beats of its row, one per cycle.
   a_row_written_whole :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       frm_first && admit_head |-> beat_write [* CAL_BEATS]);
 
   a_beat_after_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_write && !frm_first |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) beat_write && !frm_first |-> $past(
       beat_write
   ));
 
   a_beat_on_port :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_write |-> frm_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) beat_write |-> frm_valid);
 
   a_beat_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) out_beat_q <= CAL_BEAT_IDX_W'(CAL_BEATS));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_beat_q <= CAL_BEAT_IDX_W'(CAL_BEATS));
 
   a_frozen_writes_nothing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       spy_regs_frozen |-> !row_write_q && !beat_write && !out_record_q);
 
   // ==========================================================================
@@ -151,15 +169,15 @@ module vmt_cal_spy_chk
       !regs_spy_freeze;
 
   a_input_command_refused :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cmd_write && !regs_spy_req.data[16] && in_running |-> spy_regs_resp.err);
 
   a_output_command_refused :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cmd_write && regs_spy_req.data[16] && (out_running || out_record_q) |-> spy_regs_resp.err);
 
   a_refused_moves_nothing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       spy_regs_resp.err |-> !cmd_in_go && !cmd_out_go);
 
 endmodule

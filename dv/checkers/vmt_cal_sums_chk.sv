@@ -32,6 +32,24 @@ module vmt_cal_sums_chk
     input logic ht_ready_q
 );
 
+  // ==========================================================================
+  // Reset gate
+  // ==========================================================================
+  // Reset loads a key rather than a single bit, so that no random start state
+  // passes for a reset and nothing is checked before the first one.
+  localparam logic [31:0] RESET_KEY = 32'h6a09_e667;
+
+  logic [31:0] reset_key_q;
+  logic        reset_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_key_q <= RESET_KEY;
+    end
+  end
+
+  assign reset_seen = reset_key_q == RESET_KEY;
+
   localparam int unsigned REF_DEPTH = 4;
   localparam int unsigned REF_PTR_W = $clog2(REF_DEPTH);
   localparam int unsigned REF_LEVEL_W = REF_PTR_W + 1;
@@ -163,7 +181,7 @@ module vmt_cal_sums_chk
   // Inputs
   // ==========================================================================
   ast_jet_phase_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       jet_step.valid && jet_step.phase != '0 |->
           $past(
       jet_step.valid
@@ -176,12 +194,12 @@ module vmt_cal_sums_chk
 
   // The multipliers read the column sums in the eight cycles after the pulse.
   ast_colsum_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       grid_colsum_valid |=> !grid_colsum_valid [* CAL_XING_CYCLES - 1])
   else $error("column sums pulsed twice within a crossing");
 
   ast_colsum_held :
-  assert property (@(posedge clk) disable iff (!rst_n) step_active_q |-> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) step_active_q |-> $stable(
       grid_colsum
   ) && $stable(
       grid_colsum_bank
@@ -192,55 +210,55 @@ module vmt_cal_sums_chk
   // Pairing
   // ==========================================================================
   ast_column_not_overwritten :
-  assert property (@(posedge clk) disable iff (!rst_n) total_valid_q |-> !column_ready_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) total_valid_q |-> !column_ready_q)
   else $error("column sums of a crossing overwritten before the output");
 
   ast_ht_not_overwritten :
-  assert property (@(posedge clk) disable iff (!rst_n) ht_acc_done_q |-> !ht_ready_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ht_acc_done_q |-> !ht_ready_q)
   else $error("HT of a crossing overwritten before the output");
 
   ast_column_level :
-  assert property (@(posedge clk) disable iff (!rst_n) column_level_q <= REF_LEVEL_W'(2))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) column_level_q <= REF_LEVEL_W'(2))
   else $error("%0d column sums waiting for the output", $sampled(column_level_q));
 
   ast_ht_level :
-  assert property (@(posedge clk) disable iff (!rst_n) ht_level_q <= REF_LEVEL_W'(2))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ht_level_q <= REF_LEVEL_W'(2))
   else $error("%0d HT totals waiting for the output", $sampled(ht_level_q));
 
   // ==========================================================================
   // Output
   // ==========================================================================
   ast_valid_complete :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       sums_valid |-> column_level_q != '0 && ht_level_q != '0)
   else $error("sums pulse without both parts of a crossing");
 
   ast_valid_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) sums_valid |=> !sums_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sums_valid |=> !sums_valid)
   else $error("sums valid high for two cycles");
 
   ast_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !sums_valid |-> $stable(sums))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !sums_valid |-> $stable(sums))
   else $error("sums changed without a pulse");
 
   ast_et_value :
-  assert property (@(posedge clk) disable iff (!rst_n) sums_valid |-> sums.et == column_expect.et)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sums_valid |-> sums.et == column_expect.et)
   else $error("et %0d, expected %0d", $sampled(sums.et), $sampled(column_expect.et));
 
   ast_ex_value :
-  assert property (@(posedge clk) disable iff (!rst_n) sums_valid |-> sums.ex == column_expect.ex)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sums_valid |-> sums.ex == column_expect.ex)
   else $error("ex %0d, expected %0d", $sampled(sums.ex), $sampled(column_expect.ex));
 
   ast_ey_value :
-  assert property (@(posedge clk) disable iff (!rst_n) sums_valid |-> sums.ey == column_expect.ey)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sums_valid |-> sums.ey == column_expect.ey)
   else $error("ey %0d, expected %0d", $sampled(sums.ey), $sampled(column_expect.ey));
 
   ast_ht_value :
-  assert property (@(posedge clk) disable iff (!rst_n) sums_valid |-> sums.ht == ht_expect.ht)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sums_valid |-> sums.ht == ht_expect.ht)
   else $error("ht %0d, expected %0d", $sampled(sums.ht), $sampled(ht_expect.ht));
 
   ast_ovf :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       sums_valid |-> sums.ovf == (column_expect.ovf || ht_expect.ovf))
   else $error("ovf %0d disagrees with the reference", $sampled(sums.ovf));
 
