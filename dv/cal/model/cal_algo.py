@@ -16,7 +16,10 @@ LANE_BITS     = 258
 TOWER_MAX     = 255
 EG_SAT_ET     = 1023
 JET_SAT_ET    = 32767
+BLOCK_SAT_VB  = 2047
 NUM_BLOCKS    = 12
+JET_FIRST     = 2
+JET_LAST      = 9
 NUM_SLOTS     = 4
 COUNT_MAX     = 255
 SUM_MAX       = 65535
@@ -188,8 +191,10 @@ def _egamma(energy_e, energy_h, cfg):
 
 
 def _jets(tower_sum, tower_sat, cfg):
+    # tower blocks and their compare values
     blocks = [[0] * NUM_BLOCKS for _ in range(NUM_BLOCKS)]
     block_sat = [[False] * NUM_BLOCKS for _ in range(NUM_BLOCKS)]
+    values = [[0] * NUM_BLOCKS for _ in range(NUM_BLOCKS)]
     for a in range(NUM_BLOCKS):
         t0 = tower_sum[2 * a]
         t1 = tower_sum[2 * a + 1]
@@ -199,32 +204,23 @@ def _jets(tower_sum, tower_sat, cfg):
             j = 2 * b
             blocks[a][b] = t0[j] + t0[j + 1] + t1[j] + t1[j + 1]
             block_sat[a][b] = s0[j] or s0[j + 1] or s1[j] or s1[j + 1]
+            values[a][b] = BLOCK_SAT_VB if block_sat[a][b] else blocks[a][b]
 
-    values = [[0] * NUM_BLOCKS for _ in range(NUM_BLOCKS)]
-    sums = [[0] * NUM_BLOCKS for _ in range(NUM_BLOCKS)]
-    saturated = [[False] * NUM_BLOCKS for _ in range(NUM_BLOCKS)]
-    for a in range(1, 11):
-        for b in range(1, 11):
+    # seeds on the central block, ET over the 6 by 6 towers around it
+    seed = cfg['jet_seed']
+    candidates = []
+    for a in range(JET_FIRST, JET_LAST + 1):
+        for b in range(JET_FIRST, JET_LAST + 1):
+            if values[a][b] < seed or not _local_maximum(values, a, b):
+                continue
             total = 0
             sat = False
             for row, row_sat in zip(blocks[a - 1:a + 2], block_sat[a - 1:a + 2]):
                 total += row[b - 1] + row[b] + row[b + 1]
                 sat = sat or row_sat[b - 1] or row_sat[b] or row_sat[b + 1]
-            sums[a][b] = total
-            saturated[a][b] = sat
-            values[a][b] = JET_SAT_ET if sat else total
-
-    seed = cfg['jet_seed']
-    candidates = []
-    for a in range(2, 10):
-        for b in range(2, 10):
-            if not (saturated[a][b] or blocks[a][b] >= seed):
-                continue
-            if values[a][b] == 0 or not _local_maximum(values, a, b):
-                continue
-            candidates.append({'et': values[a][b], 'a': a, 'b': b,
-                               'saturated': saturated[a][b], 'j': sums[a][b],
-                               'tb': blocks[a][b]})
+            candidates.append({'et': JET_SAT_ET if sat else total, 'a': a, 'b': b,
+                               'saturated': sat, 'j': total, 'tb': blocks[a][b],
+                               'vb': values[a][b]})
     return candidates
 
 

@@ -170,12 +170,12 @@ def test_eg_sort_ties_by_raster():
 def test_eg_lost_above_four():
     towers = {(6, 6): (20, 0), (6, 12): (21, 0), (12, 6): (22, 0), (12, 12): (23, 0),
               (17, 17): (24, 0)}
-    results = algo.process(grid(towers), config())
+    results = algo.process(grid(towers), config(jet_seed=2047))
     assert results['eg_count'] == 5
     assert results['flags'] == 1 << EG_LOST
     assert [c['et'] for c in results['eg']] == [24, 23, 22, 21]
     del towers[(17, 17)]
-    assert algo.process(grid(towers), config())['flags'] == 0
+    assert algo.process(grid(towers), config(jet_seed=2047))['flags'] == 0
 
 
 # =============================================================================
@@ -207,7 +207,7 @@ def test_cr4_400_gev_electron_with_hcal():
 def test_cr4_hcal_saturation_under_small_cluster():
     results = algo.process(grid({(10, 10): (10, 255)}), config())
     assert results['eg_count'] == 0
-    assert jet_positions(results) == [(32767, 2, 2)]
+    assert jet_positions(results) == [(32767, 3, 3)]
     assert results['flags'] & 1 << SATURATED
     results = algo.process(grid({(10, 10): (10, 255)}), config(eg_hoe=31))
     assert results['eg_count'] == 0
@@ -222,32 +222,104 @@ def test_cr4_saturated_jet_beside_larger_jet():
     alone = algo.process(grid(towers), config())
     assert jet_positions(alone) == [(2000, 3, 3)]
 
-    # touching: the saturated jet wins the local maximum
-    results = algo.process(grid({**towers, (10, 14): (255, 0)}), config())
-    assert jet_positions(results) == [(32767, 2, 4)]
-    assert algo.jet_slot(results['jets'][0]) == 32767 | 2 << 15 | 4 << 18 | 1 << 31
+    # next block: the saturated block wins the local maximum
+    results = algo.process(grid({**towers, (10, 12): (255, 0)}), config())
+    assert jet_positions(results) == [(32767, 3, 4)]
+    assert algo.jet_slot(results['jets'][0]) == 32767 | 3 << 15 | 4 << 18 | 1 << 31
 
-    # apart: both are reported
-    results = algo.process(grid({**towers, (10, 18): (255, 0)}), config())
-    assert jet_positions(results) == [(32767, 2, 6), (2000, 3, 3)]
+    # two blocks apart: the jets share towers and both are reported
+    results = algo.process(grid({**towers, (10, 14): (255, 0)}), config())
+    assert jet_positions(results) == [(32767, 3, 5), (2000, 3, 3)]
 
 
 # =============================================================================
 # Jet finder
 # =============================================================================
 
-def test_single_block_deposit_makes_no_jet():
-    # the nine equal jet sums leave the local maximum at the corner, whose block is empty
-    results = algo.process(grid({(10, 10): (30, 30)}), config())
-    assert results['jet_count'] == 0
-    assert results['ht'] == 0
+def test_single_block_deposit_seeds_its_block():
+    # each tower of block (5, 5) gives the same jet
+    for position in ((10, 10), (10, 11), (11, 10), (11, 11)):
+        results = algo.process(grid({position: (30, 30)}), config())
+        assert jet_positions(results) == [(60, 3, 3)], position
+        assert results['ht'] == 60
+        assert algo.jet_slot(results['jets'][0]) == 60 | 3 << 15 | 3 << 18 | 1 << 31
 
 
-def test_jet_seed_on_centre_block():
+def test_single_block_on_core_edges():
+    # blocks 2 and 9 are the first and last central blocks of the core
+    cases = {(4, 4): (2, 2), (4, 19): (2, 9), (19, 4): (9, 2), (19, 19): (9, 9),
+             (5, 12): (2, 6), (18, 13): (9, 6), (12, 5): (6, 2), (13, 18): (6, 9)}
+    for (i, j), (a, b) in cases.items():
+        results = algo.process(grid({(i, j): (12, 0)}), config(eg_seed=1000))
+        assert jet_positions(results) == [(12, a - 2, b - 2)], (i, j)
+
+    # a block of halo rows or columns 1 and 10 seeds nothing
+    for position in ((3, 12), (20, 12), (12, 3), (12, 20), (2, 2), (21, 21)):
+        assert algo.process(grid({position: (40, 0)}), config())['jet_count'] == 0, position
+
+
+def test_jet_seed_compares_block():
+    # the central block holds 10 and its eight neighbours 9 each, so J is 82
+    towers = {(10, 10): (10, 0)}
+    for da in (-1, 0, 1):
+        for db in (-1, 0, 1):
+            if da or db:
+                towers[(10 + 2 * da, 10 + 2 * db)] = (9, 0)
+    cfg = config(eg_seed=1000)
+    assert jet_positions(algo.process(grid(towers), dict(cfg, jet_seed=10))) == [(82, 3, 3)]
+    assert algo.process(grid(towers), dict(cfg, jet_seed=11))['jet_count'] == 0
+
+    # a smaller central block loses to its larger arms, and the first arm wins the tie
     towers = {}
     plus_jet(towers, 5, 5, 10, 20)
-    assert jet_positions(algo.process(grid(towers), config(jet_seed=10))) == [(90, 3, 3)]
-    assert algo.process(grid(towers), config(jet_seed=11))['jet_count'] == 0
+    assert jet_positions(algo.process(grid(towers), config())) == [(70, 2, 3)]
+
+
+def test_jet_ties_go_to_raster_order():
+    cfg = config(eg_seed=1000)
+    for second in ((10, 12), (12, 12), (12, 10), (12, 8)):
+        results = algo.process(grid({(10, 10): (25, 0), second: (25, 0)}), cfg)
+        assert jet_positions(results) == [(50, 3, 3)], second
+
+    # block (6, 5) follows (5, 6) in raster order although its column is lower
+    results = algo.process(grid({(10, 12): (25, 0), (12, 10): (25, 0)}), cfg)
+    assert jet_positions(results) == [(50, 3, 4)]
+
+
+def test_jets_two_blocks_apart_share_towers():
+    cfg = config(eg_seed=1000)
+    results = algo.process(grid({(10, 10): (40, 0), (10, 14): (30, 0), (10, 12): (5, 0)}), cfg)
+    assert jet_positions(results) == [(45, 3, 3), (35, 3, 5)]
+    results = algo.process(grid({(10, 10): (40, 0), (14, 14): (30, 5), (12, 12): (6, 0)}), cfg)
+    assert jet_positions(results) == [(46, 3, 3), (41, 5, 5)]
+
+
+def test_saturated_block_beats_largest_unsaturated_block():
+    # four towers of 508 give 2032, below the 2047 of a saturated block
+    towers = {(i, j): (254, 254) for i in (10, 11) for j in (10, 11)}
+    results = algo.process(grid({**towers, (10, 12): (0, 255)}), config(eg_seed=1000))
+    assert jet_positions(results) == [(32767, 3, 4)]
+    results = algo.process(grid({**towers, (10, 14): (0, 255)}), config(eg_seed=1000))
+    assert jet_positions(results) == [(32767, 3, 5), (2032, 3, 3)]
+
+    # two saturated blocks tie, and the later one is outside the jet of the earlier
+    results = algo.process(grid({(10, 10): (0, 255), (12, 12): (255, 0)}), config())
+    assert jet_positions(results) == [(32767, 3, 3)]
+
+
+def test_halo_block_as_largest_neighbour():
+    # halo block (10, 10) beside core block (9, 9)
+    cfg = config(eg_seed=1000)
+    assert algo.process(grid({(18, 18): (50, 0), (20, 20): (60, 0)}), cfg)['jet_count'] == 0
+    results = algo.process(grid({(18, 18): (60, 0), (20, 20): (60, 0)}), cfg)
+    assert jet_positions(results) == [(120, 7, 7)]
+    results = algo.process(grid({(18, 18): (60, 0), (20, 20): (59, 0)}), cfg)
+    assert jet_positions(results) == [(119, 7, 7)]
+
+    # halo block (1, 4) comes before core block (2, 4), so a tie hides the core block
+    assert algo.process(grid({(4, 8): (50, 0), (3, 8): (50, 0)}), cfg)['jet_count'] == 0
+    results = algo.process(grid({(4, 8): (51, 0), (3, 8): (50, 0)}), cfg)
+    assert jet_positions(results) == [(101, 0, 2)]
 
 
 def test_jet_lost_sort_and_ht():
@@ -271,11 +343,10 @@ def test_halo_saturation_only_inside_reported_objects():
         results = algo.process(grid({position: (255, 0)}), config())
         assert results['flags'] == 0, position
 
-    # halo tower (21, 21) lies in the reported jet (9, 9) only
-    results = algo.process(grid({(21, 21): (255, 0)}), config())
-    assert results['eg_count'] == 0
-    assert jet_positions(results) == [(32767, 7, 7)]
-    assert results['flags'] == 1 << SATURATED
+    # saturated halo block (10, 10) hides core block (9, 9) and is no jet itself
+    results = algo.process(grid({(21, 21): (255, 0), (18, 18): (50, 0)}), config())
+    assert results['jet_count'] == 0
+    assert results['flags'] == 0
 
     # halo tower (20, 20) also belongs to the cluster of anchor (19, 19)
     towers = {(19, 19): (100, 0), (20, 20): (100, 255)}
@@ -381,6 +452,7 @@ def test_process_and_pack_single_cluster():
     towers = grid({(10, 10): (20, 0), (4, 4): (0, 3)})
     results = algo.process(towers, config())
     beats = algo.pack_frame(9, 0, 0, results)
-    assert beats[0] == 9 | 1 << 16
+    assert beats[0] == 9 | 1 << 16 | 1 << 24
     assert beats[1] == 23
     assert beats[2] == 20 | 5 << 10 | 5 << 14 | 1 << 18 | 1 << 31
+    assert beats[4] == 20 | 3 << 15 | 3 << 18 | 1 << 31
