@@ -602,8 +602,53 @@ The datapath uses the input spy RAM while the active bank is spy and not
 frozen, while it is inject, and until the last input row write or injection
 read has ended. It uses the output spy RAM while the active bank is spy or
 inject and not frozen, and until every recorded frame has left. A spy command
-write in those times ends with PSLVERR. Only command writes can be refused, so
-software freezes the spy or selects normal mode before it moves rows.
+write whose access cycle falls in one of those times ends with PSLVERR. Only
+command writes can be refused, so software freezes the spy or selects normal
+mode before it moves rows.
+
+The times are the union of the windows in the following table, each given by
+the first and the last cycle in which a command write on that RAM is refused.
+A commit applies in cycle x, which is the pop that takes it or the cycle c
+without a pop of section 10. For this check the new bank counts from cycle
+x + 1 in both cases. A pop is recorded when it is kept, comes from the links,
+its bank has OPMODE = spy and FREEZE reads clear in its cycle. A frame is
+recorded when its crossing was recorded or injected with FREEZE clear at the
+pop. An injection read is requested in cycle q by an injected pop whose bank
+has OPMODE = inject (for the next row), by a pop from the links whose bank has
+OPMODE = inject, and in the first cycle h of section 4.5 (both for row 0).
+
+.. table:: Windows in which a spy command write ends with PSLVERR
+
+   =========================================  ======  ==============  =============
+   Window                                     RAM     First cycle     Last cycle
+   =========================================  ======  ==============  =============
+   spy mode, opened by a commit in x,         input,  x + 1           x'
+   closed by a commit in x'                   output
+   injection, opened by a commit in x,        input,  x + 1           x'
+   closed by a commit in x'                   output
+   FREEZE set by a CTRL write in access       input,  --              a
+   cycle a (spy mode)                         output
+   FREEZE set by a frame flag, the frame's    input,  --              b + 1
+   last beat in cycle b (spy mode)            output
+   FREEZE cleared by a CTRL write in access   input,  a + 1           --
+   cycle a (spy mode)                         output
+   input row write of a pop recorded in t     input   t + 1           t + 4
+   injection read requested in q              input   q + 1           q + 5
+   frame recorded at a pop in t, its last     output  t + 1           b
+   beat in cycle b = t + L + 5
+   =========================================  ======  ==============  =============
+
+An injection read requested while an input row write is under way waits for
+it, and then its last cycle is five cycles after the last cycle of the row
+write. In injection FREEZE closes and opens the window of the output RAM in
+the cycles given for spy mode, and leaves that of the input RAM open. A FREEZE
+write and a frame flag in the same cycle leave FREEZE set. A command write in
+the cycle before the first cycle of a window, or in the cycle after the last,
+is taken when no other window holds that cycle.
+
+A command is checked and moves its row in its access cycle. A command that
+reads a row fills the row buffer in the following cycle, so the next access
+already sees the new contents.
 
 12 Reset
 ========
