@@ -12,10 +12,12 @@ sim_makefile=$(cocotb-config --makefiles)/Makefile.sim
 export VMT_XINGS=${VMT_XINGS:-2000}
 export CAL_XINGS=${CAL_XINGS:-3000}
 export BUILD_ARGS=-j${JOBS:-8}
+build=${BUILD:-build}
+[[ $build == /* ]] || build=$root/$build
 
 # block: muon processor by default, BLOCK=cal for the calorimeter trigger
 if [[ ${BLOCK:-muon} == cal ]]; then
-  out=$root/build/cal/coverage
+  out=$build/cal/coverage
   tb_path=$root/dv/cal/model:$root/dv/cal/tb
   top=vmt_cal_top
   test_dir=$root/dv/cal/tb
@@ -25,13 +27,15 @@ if [[ ${BLOCK:-muon} == cal ]]; then
   # The top's input logic becomes one C++ function of about 18,000 lines,
   # which takes the compiler a quarter of an hour unless it is split.
   split_args=" --output-split-cfuncs 2000"
-  # Verilator also starts the clock input at random, and a clock that starts
-  # low turns the first write of the testbench into a rising edge at time 0,
-  # where the checkers sample the random state before any reset. All ones
-  # starts the clock high, and reset still has to clear the other flops.
-  start_state=1
+  # Verilator also starts the clock input at random, so a clock that starts
+  # low turns the first write of the testbench into a rising edge at time 0.
+  # The checkers hold off until they have seen a reset, so the random state
+  # of that edge is never checked.
+  start_state=2
+  # cover properties of the bound checkers
+  export COMPILE_ARGS=--coverage-user
 else
-  out=$root/build/coverage
+  out=$build/coverage
   tb_path=$root/dv/model:$root/dv/tb:$root/dv/unit
   top=vmt_top
   test_dir=$root/dv/tb
@@ -79,7 +83,12 @@ if [[ $top == vmt_top ]]; then
 else
   unit_results=""
   for unit in $units; do
-    cocotb_verilator "$out/unit/$unit" "dv/cal/unit/$unit/files.f" "vmt_cal_$unit" "test_$unit" \
+    # A bench's parameter overrides go to Verilator apart from its sources.
+    list=$root/dv/cal/unit/$unit/files.f
+    mkdir -p "$out/unit/$unit"
+    grep -v '^-G' "$list" > "$out/unit/$unit/files.f"
+    COMPILE_ARGS="$COMPILE_ARGS $(grep '^-G' "$list" | tr '\n' ' ')" \
+      cocotb_verilator "$out/unit/$unit" "$out/unit/$unit/files.f" "vmt_cal_$unit" "test_$unit" \
       "$root/dv/cal/unit/$unit:$tb_path" sim &
     unit_results="$unit_results unit/$unit/results.xml"
   done
@@ -137,10 +146,41 @@ awk -F"[\001\002']" '/^C/ {
     }
   }' rtl.dat | (read -r head; echo "$head"; sort) | tee files.txt
 
+# Cover points: every labelled cover property of the block's checkers, with
+# its count from the database. A point the database lacks counts as missed.
+covers_status=0
+if [[ $top == vmt_cal_top ]]; then
+  awk -F"[\001\002']" '/^C/ {
+      delete key
+      for (i = 3; i < NF; i += 2) key[$i] = $(i + 1)
+      if (key["t"] != "user") next
+      file = key["f"]; sub(".*/", "", file)
+      hits[file " " key["o"]] += $NF
+    }
+    END { for (point in hits) print point, hits[point] }' merged.dat | sort > user.txt
+  awk '/cover property/ {
+      label = $0 ~ /^ *[A-Za-z_][A-Za-z0-9_]* *:/ ? $0 : previous
+      if (match(label, /^ *[A-Za-z_][A-Za-z0-9_]* *:/)) {
+        label = substr(label, RSTART, RLENGTH); gsub(/[ :]/, "", label)
+        file = FILENAME; sub(".*/", "", file); print file, label
+      } else print FILENAME, "unlabelled"
+    }
+    NF { previous = $0 }' "$root"/dv/checkers/vmt_cal_*.sv | sort -u > expected.txt
+  awk 'NR == FNR { hits[$1 " " $2] = $3; next }
+    { point = $1 " " $2; count = point in hits ? hits[point] : 0
+      printf "%-24s %-36s %8d\n", $1, $2, count
+      if (count == 0) { print "coverage: cover point " $2 " of " $1 " not hit" > "/dev/stderr"; missed++ }
+      total++ }
+    END { printf "cover points: %d of %d hit\n", total - missed, total; exit missed > 0 || total == 0 }' \
+    user.txt expected.txt | tee covers.txt
+  covers_status=${PIPESTATUS[0]}
+fi
+
 # Tests and the coverage floor
 python3 "$root/dv/check_results.py" --known "$known" \
   $unit_results $(for test in $tests; do echo top/$test/results.xml; done)
 tests_status=$?
 awk -v floor="${COVERAGE_MIN:-90}" '/^ *(line|branch) *:/ { if ($3 + 0 < floor) low = 1 }
   END { exit low }' summary.txt || { echo "coverage: below ${COVERAGE_MIN:-90}% of rtl/ lines or branches"; exit 1; }
+(( covers_status == 0 )) || { echo "coverage: cover points missed"; exit 1; }
 exit $tests_status
