@@ -1,0 +1,2 @@
+-GCOUNT_W=8
+rtl/cal/vmt_cal_regs_counter.sv
