@@ -1,6 +1,6 @@
 // ============================================================================
 // vmt_cal_jet_chk.sv
-// Step timing and candidate assertions of the jet finder
+// Step timing, peak and candidate assertions of the jet finder
 // ============================================================================
 
 module vmt_cal_jet_chk
@@ -14,13 +14,15 @@ module vmt_cal_jet_chk
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
 
-    input cal_step_t                          grid_step,
-    // Only JET_SEED of each bank is checked.
+    input cal_step_t                            grid_step,
+    // Only JET_SEED of each bank and the tower sums and saturation bits of
+    // window rows 2 to 7 are checked.
     /* verilator lint_off UNUSEDSIGNAL */
-    input cal_cfg_t  [                   1:0] regs_cfg,
+    input cal_window_t                          grid_window,
+    input cal_cfg_t    [                   1:0] regs_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input cal_step_t                          jet_step,
-    input cal_jet_t  [CAL_JETS_PER_PHASE-1:0] jet_cand
+    input cal_step_t                            jet_step,
+    input cal_jet_t    [CAL_JETS_PER_PHASE-1:0] jet_cand
 );
 
   // ==========================================================================
@@ -110,6 +112,92 @@ module vmt_cal_jet_chk
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         jet_step.valid |-> !(jet_cand[k].valid && jet_cand[k+1].valid))
     else $error("jets %0d and %0d of phase %0d both candidates", k, k + 1, jet_step.phase);
+  end
+
+  // ==========================================================================
+  // Reference candidates
+  // ==========================================================================
+  // The jets of a phase sit on window block row 2, and their neighbours and
+  // towers lie in window block rows 1 to 3.
+  localparam int unsigned CENTER_BLOCK = 2;
+  localparam int unsigned BLOCK_SAT_VALUE = 2047;
+
+  int unsigned                                                  block_value    [3][CAL_BLOCKS];
+  int unsigned                                                  own;
+  logic                                                         peak;
+  int unsigned                                                  jet_total;
+  logic                                                         jet_sat;
+  cal_jet_t    [CAL_JETS_PER_PHASE-1:0]                         reference;
+  cal_jet_t    [           LATENCY-1:0][CAL_JETS_PER_PHASE-1:0] reference_line;
+
+  always_comb begin
+    for (int unsigned a = 0; a < 3; a++) begin
+      for (int unsigned b = 0; b < CAL_BLOCKS; b++) begin
+        block_value[a][b] = 0;
+        for (int unsigned i = 2 * (a + CENTER_BLOCK - 1); i < 2 * (a + CENTER_BLOCK); i++) begin
+          for (int unsigned j = 2 * b; j < 2 * b + 2; j++) begin
+            block_value[a][b] += int'(grid_window[i][j].tsum);
+          end
+        end
+        for (int unsigned i = 2 * (a + CENTER_BLOCK - 1); i < 2 * (a + CENTER_BLOCK); i++) begin
+          for (int unsigned j = 2 * b; j < 2 * b + 2; j++) begin
+            if (grid_window[i][j].sat) begin
+              block_value[a][b] = BLOCK_SAT_VALUE;
+            end
+          end
+        end
+      end
+    end
+
+    for (int unsigned k = 0; k < CAL_JETS_PER_PHASE; k++) begin
+      own  = block_value[1][k+CAL_JET_FIRST];
+      peak = own >= int'(regs_cfg[grid_step.bank].jet_seed);
+      for (int unsigned a = 0; a < 3; a++) begin
+        for (int unsigned b = k + CAL_JET_FIRST - 1; b <= k + CAL_JET_FIRST + 1; b++) begin
+          if (a == 0 || (a == 1 && b < k + CAL_JET_FIRST)) begin
+            peak = peak && own > block_value[a][b];
+          end else if (a == 2 || b > k + CAL_JET_FIRST) begin
+            peak = peak && own >= block_value[a][b];
+          end
+        end
+      end
+
+      jet_total = 0;
+      jet_sat   = 1'b0;
+      for (int unsigned i = 2 * CENTER_BLOCK - 2; i < 2 * CENTER_BLOCK + 4; i++) begin
+        for (int unsigned j = 2 * k + 2; j < 2 * k + 8; j++) begin
+          jet_total += int'(grid_window[i][j].tsum);
+          jet_sat = jet_sat || grid_window[i][j].sat;
+        end
+      end
+
+      reference[k] = '0;
+      if (peak) begin
+        reference[k].valid = 1'b1;
+        reference[k].sat   = jet_sat;
+        reference[k].eta   = grid_step.phase;
+        reference[k].phi   = CAL_JET_POS_W'(k);
+        reference[k].et    = jet_sat ? CAL_JET_ET_SAT : CAL_JET_ET_W'(jet_total);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    reference_line <= {reference_line[LATENCY-2:0], reference};
+  end
+
+  for (genvar k = 0; k < CAL_JETS_PER_PHASE; k++) begin : g_reference
+    ast_block_peak :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        jet_step.valid |-> jet_cand[k] == reference_line[LATENCY-1][k])
+    else
+      $error(
+          "jet %0d of phase %0d differs from the block peak rule: %h, expected %h",
+          k,
+          jet_step.phase,
+          jet_cand[k],
+          reference_line[LATENCY-1][k]
+      );
   end
 
   // ==========================================================================

@@ -19,6 +19,8 @@ BLOCKS = 12
 JET_FIRST = 2
 JET_LAST = 9
 JET_ET_SAT = 32767
+BLOCK_SAT = 2047
+BLOCK_MAX = 2032  # four unsaturated towers
 PHASES = 8
 WINDOW_ROWS = 10
 JETS = 8
@@ -87,23 +89,26 @@ class JetModel:
     def __init__(self, grid):
         self.tb = [[sum(grid.tsum(i, j) for i in (2 * a, 2 * a + 1) for j in (2 * b, 2 * b + 1))
                     for b in range(BLOCKS)] for a in range(BLOCKS)]
-        block_sat = [[any(grid.saturated(i, j) for i in (2 * a, 2 * a + 1)
-                          for j in (2 * b, 2 * b + 1))
-                      for b in range(BLOCKS)] for a in range(BLOCKS)]
+        self.block_sat = [[any(grid.saturated(i, j) for i in (2 * a, 2 * a + 1)
+                               for j in (2 * b, 2 * b + 1))
+                           for b in range(BLOCKS)] for a in range(BLOCKS)]
+        self.vb = [[BLOCK_SAT if self.block_sat[a][b] else self.tb[a][b] for b in range(BLOCKS)]
+                   for a in range(BLOCKS)]
         self.jet = {}
         self.sat = {}
-        self.value = {}
-        for a in range(1, BLOCKS - 1):
-            for b in range(1, BLOCKS - 1):
-                square = [(a + da, b + db) for da in (-1, 0, 1) for db in (-1, 0, 1)]
-                self.jet[(a, b)] = sum(self.tb[x][y] for x, y in square)
-                self.sat[(a, b)] = any(block_sat[x][y] for x, y in square)
-                self.value[(a, b)] = JET_ET_SAT if self.sat[(a, b)] else self.jet[(a, b)]
+        self.et = {}
+        for a in range(JET_FIRST, JET_LAST + 1):
+            for b in range(JET_FIRST, JET_LAST + 1):
+                towers = [(i, j) for i in range(2 * a - 2, 2 * a + 4)
+                          for j in range(2 * b - 2, 2 * b + 4)]
+                self.jet[(a, b)] = sum(grid.tsum(i, j) for i, j in towers)
+                self.sat[(a, b)] = any(grid.saturated(i, j) for i, j in towers)
+                self.et[(a, b)] = JET_ET_SAT if self.sat[(a, b)] else self.jet[(a, b)]
 
     def local_max(self, a, b):
-        own = self.value[(a, b)]
+        own = self.vb[a][b]
         for da, db in NEIGHBOURS:
-            other = self.value[(a + da, b + db)]
+            other = self.vb[a + da][b + db]
             if (da, db) < (0, 0) and not own > other:
                 return False
             if (da, db) > (0, 0) and not own >= other:
@@ -111,13 +116,16 @@ class JetModel:
         return True
 
     def candidate(self, a, b, seed):
-        return self.local_max(a, b) and (self.tb[a][b] >= seed or self.sat[(a, b)])
+        return self.local_max(a, b) and self.vb[a][b] >= seed
+
+    def candidates(self, seed):
+        return {pos for pos in self.jet if self.candidate(*pos, seed)}
 
     def word(self, a, b, seed):
         if not self.candidate(a, b, seed):
             return 0
         return ((1 << 22) | (int(self.sat[(a, b)]) << 21) | ((a - JET_FIRST) << 18) |
-                ((b - JET_FIRST) << 15) | self.value[(a, b)])
+                ((b - JET_FIRST) << 15) | self.et[(a, b)])
 
     def phase_words(self, phase, seed):
         a = phase + JET_FIRST
@@ -260,26 +268,36 @@ class JetBench:
 # Directed patterns
 # =============================================================================
 
-def tie_grid(centre, direction, high, low):
-    """Jets at centre and centre + direction tie, above all their other neighbours."""
-    a, b = centre
-    other = (a + direction[0], b + direction[1])
-    own_square = {(a + da, b + db) for da in (-1, 0, 1) for db in (-1, 0, 1)}
-    other_square = {(other[0] + da, other[1] + db) for da in (-1, 0, 1) for db in (-1, 0, 1)}
-    grid = Grid()
-    for x, y in own_square | other_square:
-        grid.set_block(x, y, high if (x, y) in own_square & other_square else low)
-    return grid, other
+def in_core(pos):
+    return JET_FIRST <= pos[0] <= JET_LAST and JET_FIRST <= pos[1] <= JET_LAST
 
 
-def peak_grid(centre, peak, ring):
-    """One block of a given sum with a lower ring around it."""
-    a, b = centre
+def square(pos):
+    return {(pos[0] + da, pos[1] + db) for da in (-1, 0, 1) for db in (-1, 0, 1)}
+
+
+def saturate_block(grid, pos, tower, hcal):
+    """One tower of the block at 255, the others as they are."""
+    i, j = 2 * pos[0] + tower[0], 2 * pos[1] + tower[1]
+    if hcal:
+        grid.put(i, j, grid.ecal[i][j] % SAT, SAT)
+    else:
+        grid.put(i, j, SAT, grid.hcal[i][j] % SAT)
+
+
+def ring_grid(rng, peaks, top):
+    """Given blocks, and the rest of their 3 by 3 squares below top."""
     grid = Grid()
-    for da in (-1, 0, 1):
-        for db in (-1, 0, 1):
-            grid.set_block(a + da, b + db, peak if (da, db) == (0, 0) else ring)
+    for pos in set().union(*(square(peak) for peak in peaks)):
+        if 0 <= min(pos) and max(pos) < BLOCKS and pos not in peaks:
+            grid.set_block(*pos, rng.randrange(top))
+    for pos, value in peaks.items():
+        grid.set_block(*pos, value)
     return grid
+
+
+def peak_grid(rng, centre, peak):
+    return ring_grid(rng, {centre: peak}, max(peak, 1))
 
 
 def random_grid(rng, style):
@@ -303,7 +321,13 @@ def random_grid(rng, style):
         for a in range(BLOCKS):
             for b in range(BLOCKS):
                 if rng.random() < 0.3:
-                    grid.set_block(a, b, rng.choice((rng.randrange(2033), rng.randrange(40))))
+                    grid.set_block(a, b, rng.choice((rng.randrange(BLOCK_MAX + 1),
+                                                     rng.randrange(40))))
+    elif style == 'ties':
+        levels = [rng.randrange(BLOCK_MAX + 1) for _ in range(3)]
+        for a in range(BLOCKS):
+            for b in range(BLOCKS):
+                grid.set_block(a, b, rng.choice(levels + [0]))
     else:
         for i in range(ROWS):
             for j in range(COLS):
@@ -317,38 +341,107 @@ def random_grid(rng, style):
     return grid
 
 
+def expect(crossing, seed, positions):
+    """The pattern gives the intended candidates under the datasheet model."""
+    found = crossing.model.candidates(seed)
+    assert found == set(positions), f'{crossing.name}: pattern gives {sorted(found)}'
+
+
 # =============================================================================
 # Tests
 # =============================================================================
 
+EDGE_BLOCKS = [(2, 2), (2, 9), (9, 2), (9, 9), (2, 5), (9, 6), (4, 2), (7, 9), (5, 6)]
+HALO_BLOCKS = [(1, 1), (1, 5), (10, 10), (6, 10), (3, 1), (0, 4), (11, 11), (5, 0)]
+
+
+@cocotb.test()
+async def test_one_block(dut):
+    """A deposit inside one block gives one jet at that block, at every tower of the block."""
+    bench = JetBench(dut)
+    bench.set_seeds(1, 0)
+    await bench.reset()
+    crossings = []
+    towers = [(0, 0), (0, 1), (1, 0), (1, 1)]
+    for pos in EDGE_BLOCKS + HALO_BLOCKS:
+        for tower in towers:
+            for kind in ('ecal', 'hcal', 'both'):
+                grid = Grid()
+                energy = bench.rng.choice((1, 2, bench.rng.randrange(1, TOWER_MAX + 1)))
+                i, j = 2 * pos[0] + tower[0], 2 * pos[1] + tower[1]
+                if kind == 'ecal':
+                    grid.put(i, j, energy, 0)
+                elif kind == 'hcal':
+                    grid.put(i, j, 0, energy)
+                else:
+                    grid.put(i, j, energy, bench.rng.randrange(1, TOWER_MAX + 1))
+                crossing = Crossing(grid, bench.rng.randrange(2), f'tower {tower} of {pos} {kind}')
+                expect(crossing, 1, [pos] if in_core(pos) else [])
+                expect(crossing, 0, [pos] if in_core(pos) else [])
+                if in_core(pos):
+                    assert crossing.model.et[pos] == grid.tsum(i, j)
+                crossings.append(crossing)
+        # two, three and four towers of the block
+        for count in (2, 3, 4):
+            grid = Grid()
+            for tower in bench.rng.sample(towers, count):
+                grid.put(2 * pos[0] + tower[0], 2 * pos[1] + tower[1],
+                         bench.rng.randrange(1, TOWER_MAX + 1), bench.rng.randrange(TOWER_MAX + 1))
+            crossing = Crossing(grid, bench.rng.randrange(2), f'{count} towers of {pos}')
+            expect(crossing, 1, [pos] if in_core(pos) else [])
+            crossings.append(crossing)
+    await bench.run(crossings)
+    bench.finish(crossings)
+
+
 @cocotb.test()
 async def test_ties(dut):
-    """Exact ties with each of the eight neighbours, in the core and at its edge."""
+    """Equal blocks in each of the eight directions, in the core and at its edge."""
     bench = JetBench(dut)
-    bench.set_seeds(0, 30)
+    bench.set_seeds(1, 30)
     await bench.reset()
     centres = [(5, 5), (2, 2), (2, 9), (9, 2), (9, 9), (2, 6), (9, 4), (6, 2), (4, 9)]
     crossings = []
     for centre in centres:
         for direction in NEIGHBOURS:
             other = (centre[0] + direction[0], centre[1] + direction[1])
-            if not all(1 <= x <= BLOCKS - 2 for x in other):
+            first = min(centre, other)
+            for saturated in (False, True):
+                high = bench.rng.randrange(40, BLOCK_MAX + 1)
+                grid = ring_grid(bench.rng, {centre: high, other: high}, high)
+                if saturated:
+                    saturate_block(grid, centre, (1, 0), False)
+                    saturate_block(grid, other, (0, 1), True)
+                crossing = Crossing(grid, bench.rng.randrange(2),
+                                    f'tie {centre} {direction} sat {int(saturated)}')
+                assert crossing.model.vb[centre[0]][centre[1]] == crossing.model.vb[other[0]][other[1]]
+                seed = bench.banks[crossing.bank]['jet_seed']
+                expect(crossing, seed, [first] if in_core(first) else [])
+                crossings.append(crossing)
+    await bench.run(crossings)
+    bench.finish(crossings)
+
+
+@cocotb.test()
+async def test_overlap(dut):
+    """Jets two blocks apart share towers, and both are reported."""
+    bench = JetBench(dut)
+    bench.set_seeds(20, 1)
+    await bench.reset()
+    offsets = [(da, db) for da in range(-2, 3) for db in range(-2, 3) if max(abs(da), abs(db)) == 2]
+    crossings = []
+    for first in [(2, 2), (5, 5), (7, 3), (3, 7)]:
+        for da, db in offsets:
+            second = (first[0] + da, first[1] + db)
+            if not in_core(second):
                 continue
-            high = bench.rng.randrange(40, 2033)
-            low = bench.rng.randrange(1, high // 2)
-            grid, other = tie_grid(centre, direction, high, low)
-            crossing = Crossing(grid, bench.rng.randrange(2), f'tie {centre} {direction}')
-            model = crossing.model
-            assert model.value[centre] == model.value[other], 'pattern does not tie'
-            for pos in (centre, other):
-                for da, db in NEIGHBOURS:
-                    near = (pos[0] + da, pos[1] + db)
-                    if near in model.value and near not in (centre, other):
-                        assert model.value[near] < model.value[pos], 'pattern not a peak'
-            wins = direction > (0, 0)
-            assert model.local_max(*centre) == wins
-            if JET_FIRST <= other[0] <= JET_LAST and JET_FIRST <= other[1] <= JET_LAST:
-                assert model.local_max(*other) != wins
+            peaks = {first: bench.rng.randrange(100, BLOCK_MAX + 1),
+                     second: bench.rng.randrange(100, BLOCK_MAX + 1)}
+            grid = ring_grid(bench.rng, peaks, min(peaks.values()))
+            crossing = Crossing(grid, bench.rng.randrange(2), f'jets {first} and {second}')
+            expect(crossing, 20, [first, second])
+            shared = square(first) & square(second)
+            assert shared
             crossings.append(crossing)
     await bench.run(crossings)
     bench.finish(crossings)
@@ -356,54 +449,102 @@ async def test_ties(dut):
 
 @cocotb.test()
 async def test_saturation(dut):
-    """A saturated jet beats a larger unsaturated neighbour and passes any seed."""
+    """A saturated block beats a larger unsaturated neighbour and passes any seed."""
     bench = JetBench(dut)
-    bench.set_seeds(2047, 2047)
+    bench.set_seeds(1, 2047)
     await bench.reset()
     crossings = []
-    for centre in [(5, 5), (3, 7), (8, 3), (2, 2), (9, 8), (6, 2)]:
-        a, b = centre
-        # the saturated block lies outside the big jet, and the first jet of
-        # the saturated square in raster order is its right or lower neighbour
-        for block, winner in (((a + 1, b + 2), (a, b + 1)), ((a + 2, b + 1), (a + 1, b))):
-            if block[0] >= BLOCKS or block[1] >= BLOCKS or max(winner) > JET_LAST:
-                continue
-            for hcal_sat in (False, True):
-                grid = peak_grid(centre, 2000, 900)
-                i, j = 2 * block[0] + 1, 2 * block[1]
-                if hcal_sat:
-                    grid.put(i, j, 1, SAT)
-                else:
-                    grid.put(i, j, SAT, 0)
-                crossing = Crossing(grid, bench.rng.randrange(2), f'saturated {winner} by {centre}')
+    for centre in [(5, 5), (2, 2), (9, 9), (2, 9), (6, 2)]:
+        for direction in NEIGHBOURS:
+            block = (centre[0] + direction[0], centre[1] + direction[1])
+            for hcal in (False, True):
+                grid = ring_grid(bench.rng, {centre: 2000}, 600)
+                grid.set_block(*block, bench.rng.randrange(40))
+                saturate_block(grid, block, bench.rng.choice(((0, 0), (1, 1))), hcal)
+                crossing = Crossing(grid, bench.rng.randrange(2),
+                                    f'saturated {block} beside {centre}')
                 model = crossing.model
-                assert not model.sat[centre] and model.jet[centre] > model.jet[winner]
-                assert model.sat[winner] and model.tb[winner[0]][winner[1]] < 2047
-                assert not model.candidate(a, b, 2047)
-                assert model.candidate(*winner, 2047)
+                assert model.tb[block[0]][block[1]] < model.tb[centre[0]][centre[1]]
+                expect(crossing, bench.banks[crossing.bank]['jet_seed'],
+                       [block] if in_core(block) else [])
+                if in_core(block):
+                    assert model.sat[block] and model.et[block] == JET_ET_SAT
                 crossings.append(crossing)
+    # saturated towers outside every square that reaches the core
+    grid = ring_grid(bench.rng, {(2, 2): 1500, (9, 9): 700}, 300)
+    for i, j in [(0, 0), (1, 23), (23, 0), (22, 22), (0, 12), (12, 1)]:
+        grid.put(i, j, SAT, SAT)
+    crossing = Crossing(grid, 1, 'saturated outer ring')
+    expect(crossing, 2047, [])
+    expect(crossing, 700, [(2, 2), (9, 9)])
+    crossings.append(crossing)
+    await bench.run(crossings)
+    bench.finish(crossings)
+    # the same outer ring at a seed the unsaturated jets pass
+    bench.set_seeds(700, 700)
+    bench.phases_seen = 0
+    await bench.run([crossing])
+    bench.finish([crossing])
+
+
+@cocotb.test()
+async def test_halo(dut):
+    """Halo blocks are neighbours and jet towers only, and blocks 0 and 11 play no part."""
+    bench = JetBench(dut)
+    bench.set_seeds(1, 1)
+    await bench.reset()
+    crossings = []
+    for centre in [(2, 2), (2, 6), (9, 9), (5, 9), (9, 3), (4, 2)]:
+        for direction in NEIGHBOURS:
+            halo = (centre[0] + direction[0], centre[1] + direction[1])
+            if in_core(halo):
+                continue
+            peak = bench.rng.randrange(50, 1500)
+            for name, value in (('larger', peak + 1 + bench.rng.randrange(400)),
+                                ('equal', peak), ('smaller', bench.rng.randrange(peak))):
+                grid = ring_grid(bench.rng, {centre: peak}, peak)
+                grid.set_block(*halo, value)
+                crossing = Crossing(grid, bench.rng.randrange(2),
+                                    f'halo {halo} {name} beside {centre}')
+                wins = value < peak or (value == peak and halo > centre)
+                expect(crossing, 1, [centre] if wins else [])
+                crossings.append(crossing)
+    # blocks of rows and columns 0 and 11 are read by no jet
+    for centre, outer in [((2, 5), (0, 5)), ((5, 2), (5, 0)), ((9, 9), (11, 11)),
+                          ((9, 4), (11, 3)), ((2, 2), (0, 0))]:
+        grid = ring_grid(bench.rng, {centre: 90}, 90)
+        grid.set_block(*outer, BLOCK_MAX)
+        saturate_block(grid, outer, (1, 1), False)
+        crossing = Crossing(grid, bench.rng.randrange(2), f'outer {outer} beside {centre}')
+        expect(crossing, 1, [centre])
+        assert not crossing.model.sat[centre] and crossing.model.et[centre] < JET_ET_SAT
+        crossings.append(crossing)
     await bench.run(crossings)
     bench.finish(crossings)
 
 
 @cocotb.test()
 async def test_seed(dut):
-    """TB of the centre block at JET_SEED - 1, JET_SEED and JET_SEED + 1."""
+    """Central block at JET_SEED - 1, JET_SEED and JET_SEED + 1 in both banks."""
     bench = JetBench(dut)
     await bench.reset()
-    for seed in (0, 1, 37, 600, 2031, 2047):
+    for seed in (0, 1, 37, 600, 2031, 2032, 2047):
         bench.set_seeds(seed, max(seed - 1, 0))
         crossings = []
-        # 2032 is the largest block sum of four unsaturated towers
-        for peak in sorted({min(max(seed + offset, 0), 2032) for offset in (-1, 0, 1)}):
+        for peak in sorted({min(max(seed + offset, 1), BLOCK_MAX) for offset in (-1, 0, 1)}):
             for centre in [(5, 6), (2, 9), (9, 2)]:
                 for bank in (0, 1):
-                    ring = bench.rng.randrange(1, 60)
-                    grid = peak_grid(centre, peak, ring)
+                    grid = peak_grid(bench.rng, centre, peak)
                     crossing = Crossing(grid, bank, f'peak {peak} seed {seed} bank {bank}')
                     bank_seed = bench.banks[bank]['jet_seed']
-                    assert crossing.model.candidate(*centre, bank_seed) == (peak >= bank_seed)
+                    expect(crossing, bank_seed, [centre] if peak >= bank_seed else [])
                     crossings.append(crossing)
+        # a saturated block passes every seed
+        grid = peak_grid(bench.rng, (4, 4), 10)
+        saturate_block(grid, (4, 4), (0, 1), True)
+        crossing = Crossing(grid, 0, f'saturated block seed {seed}')
+        expect(crossing, seed, [(4, 4)])
+        crossings.append(crossing)
         await bench.run(crossings)
         bench.finish(crossings)
         bench.phases_seen = 0
@@ -414,11 +555,11 @@ async def test_random(dut):
     """Random grids of several kinds with random seeds and banks."""
     bench = JetBench(dut)
     await bench.reset()
-    for batch in range(6):
-        bench.set_seeds(bench.rng.choice((0, 5, 10, 40)), bench.rng.randrange(120))
+    for batch in range(8):
+        bench.set_seeds(bench.rng.choice((0, 1, 5, 10, 40)), bench.rng.randrange(120))
         crossings = []
         for n in range(10):
-            style = bench.rng.choice(('noise', 'clusters', 'blocks', 'low'))
+            style = bench.rng.choice(('noise', 'clusters', 'blocks', 'ties', 'low'))
             crossings.append(Crossing(random_grid(bench.rng, style), bench.rng.randrange(2),
                                       f'random {batch}.{n} {style}'))
         gaps = [bench.rng.choice((10, 10, 11, 14)) for _ in crossings]
