@@ -261,11 +261,31 @@ sums are registered ahead of the comparisons that use them.
 5.4 Jet finder
 --------------
 
-The jet finder also has three stages. Stage 1 forms the 60 tower blocks of the
-window (5 block rows by 12) with their saturation. Stage 2 forms the 30 jet
-sums of nine blocks, their compare values and the seed comparison of the
-eight centre jets. Stage 3 makes the local maximum comparisons and registers
-the candidates.
+The jet finder also has three stages, listed in the following table. A phase
+reads block rows p + 1 to p + 3 and block columns 1 to 10 only, which are
+window rows 2 to 7 and columns 2 to 21. The jet sum is split into column sums
+of three blocks, formed beside the peak comparisons, and the sum of three
+column sums in the last stage, so no stage adds more than four terms.
+
+.. table:: Jet finder stages
+
+   =====  ======================================================================
+   Stage  Work
+   =====  ======================================================================
+   1      30 tower blocks (3 block rows by 10) with their saturation, JET_SEED
+          of the phase's bank
+   2      block compare values, eight neighbour comparisons and seed
+          comparison of the eight central blocks, ten column sums of three
+          blocks (13 bits) with their saturation
+   3      jet sums of three column sums, jet ET, candidates
+   =====  ======================================================================
+
+The compare value of a block is its sum ORed with its saturation bit on all
+11 bits, because 2047 is all ones and an unsaturated block is at most 2032.
+A candidate is saturated exactly when its central block is, because a
+saturated neighbour would beat an unsaturated central block. The finder still
+forms the saturation over the 36 towers of the jet, as the interface
+datasheet defines it.
 
 5.5 Sorters
 -----------
@@ -549,6 +569,9 @@ following table.
                        saturated if and only if its ET is 32767
    peaks               no two neighbouring candidates in one phase, and no jet
                        next to a jet of the phase before
+   jet rule            every jet entry equal to one formed from the window of
+                       its grid step by the block peak rule, with the jet ET
+                       summed over its 36 towers
    ==================  ==========================================================
 
 10.4 Sorters
