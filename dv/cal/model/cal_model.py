@@ -22,7 +22,8 @@ ACCESS_DELAY    = 3
 IN_SPY_ROWS     = 16
 OUT_SPY_ROWS    = 128
 BUFFER_WORDS    = 12
-ROW_WRITE_SPAN  = 10
+ROW_WRITE_LAST  = 4
+INJECT_READ_LAST = 5
 ALL_LANES       = (1 << NUM_LANES) - 1
 WORD_MASK       = 0xFFFFFFFF
 COUNTER_MAX     = 0xFFFFFFFF
@@ -214,6 +215,10 @@ class CalModel:
         self.bank_last_beat = [NEVER, NEVER]
         self.recorded_last_beat = NEVER
         self.last_row_write = None
+        self.row_write = None
+        self.read_request = None
+        self.read_window = None
+        self.injection_words = None
 
         # per-cycle inputs and scheduled register events
         self.arrivals = []
@@ -391,6 +396,7 @@ class CalModel:
             self.inject_row = 0
             self.resync_pending = True
             self.to_inject = True
+            self._request_row(cycle)
         elif sync:
             self.state = 'hunt'
             self.next_pop = None
@@ -406,7 +412,12 @@ class CalModel:
         ident = (self.counter + 1) % NUM_IDS
         row = self.inject_row
         self.inject_row = (row + 1) % IN_SPY_ROWS
-        lanes = list(self.spy_in[row])
+        if self.injection_words is None or self.injection_words[0] != row:
+            self.error('injected pop of row %d without a read of that row' % row)
+            lanes = [None] * NUM_LANES
+        else:
+            lanes = self.injection_words[1]
+        self.injection_words = None
         unknown = [lane for lane in range(NUM_LANES)
                    if lanes[lane] is None and (self.lane_en >> lane) & 1]
         if unknown:
@@ -416,6 +427,7 @@ class CalModel:
                        restart=False, lost=0, error_lanes=0, row=row)
         if bank.opmode == OP_INJECT:
             self.next_pop = cycle + CYCLES_PER_XING
+            self._request_row(cycle)
         else:
             self._start_hunt()
             self._count('first_starts')
@@ -431,7 +443,16 @@ class CalModel:
         self.inject_row = 0
         self.resync_pending = True
         self.to_inject = True
+        self._request_row(cycle)
         self.log('injection from hunting at %d, first pop at %d' % (cycle, self.next_pop))
+
+    def _request_row(self, cycle):
+        # a read that meets a row write under way ends five cycles after it
+        last = cycle + INJECT_READ_LAST
+        if self.last_row_write is not None and cycle <= self.last_row_write + ROW_WRITE_LAST:
+            last = self.last_row_write + ROW_WRITE_LAST + INJECT_READ_LAST
+        self.read_request = self.inject_row
+        self.read_window = (cycle + 1, last)
 
     def _start_hunt(self):
         self.state = 'hunt'
@@ -500,10 +521,8 @@ class CalModel:
                 recorded = True
             elif bank.opmode == OP_SPY:
                 recorded = True
-                slot = ident % IN_SPY_ROWS
-                self.spy_in[slot] = lanes
-                self.spy_in_status[slot] = (ident | int(sync) << 7 | int(resync) << 8
-                                            | bank_index << 9)
+                status = ident | int(sync) << 7 | int(resync) << 8 | bank_index << 9
+                self.row_write = (ident % IN_SPY_ROWS, lanes, status)
                 self.last_row_write = cycle
 
         frame = Frame(cycle, release, ident, bank_index, beats, flags, injected, recorded)
@@ -620,6 +639,16 @@ class CalModel:
                 action[1]()
         self.writes = []
 
+        # row moves of the datapath start after a command of the same cycle
+        if self.row_write is not None:
+            slot, lanes, status = self.row_write
+            self.spy_in[slot] = lanes
+            self.spy_in_status[slot] = status
+            self.row_write = None
+        if self.read_request is not None:
+            self.injection_words = (self.read_request, list(self.spy_in[self.read_request]))
+            self.read_request = None
+
         self.err = (self.err & ~err_clear) | err_add
         if freeze_now:
             self.freeze = True
@@ -685,39 +714,19 @@ class CalModel:
                 | self.active << 5 | int(self.state == 'inject') << 6 | int(frozen) << 7
                 | self.last_id << 8)
 
-    def _pop_due(self, cycle):
-        if not self.enable:
-            return False
-        if self.state in ('read', 'inject'):
-            return cycle == self.next_pop
-        return (self.state == 'hunt' and cycle == self.restart_pop
-                and self.bank.opmode != OP_INJECT)
-
-    def _opmodes(self, cycle):
-        # a commit at a pop of this cycle changes the bank within the cycle
-        modes = {self.bank.opmode}
-        if self._pop_due(cycle) and self._commit_ready(cycle, COMMIT_GAP):
-            modes.add((self.shadow[MODE] >> 4) & 3)
-        return modes
-
     def spy_busy(self, cycle, output):
-        modes = self._opmodes(cycle)
+        """Whether a command write with its access cycle in this cycle is refused."""
+        mode = self.bank.opmode
         if output:
-            busy = {mode in (OP_SPY, OP_INJECT) and not self.freeze for mode in modes}
-            if busy == {True} or self.recorded_last_beat >= cycle:
-                return True
-            if len(busy) > 1 or self.recorded_last_beat == cycle - 1:
-                return None
-            return False
-        busy = {mode == OP_INJECT or (mode == OP_SPY and not self.freeze) for mode in modes}
-        if busy == {True}:
+            return ((mode in (OP_SPY, OP_INJECT) and not self.freeze)
+                    or self.recorded_last_beat >= cycle)
+        if mode == OP_INJECT or (mode == OP_SPY and not self.freeze):
             return True
-        # the row write of a recorded pop has no cycles given
-        if self.last_row_write is not None and cycle <= self.last_row_write + ROW_WRITE_SPAN:
-            return None
-        if len(busy) > 1:
-            return None
-        return False
+        if (self.last_row_write is not None
+                and self.last_row_write < cycle <= self.last_row_write + ROW_WRITE_LAST):
+            return True
+        return (self.read_window is not None
+                and self.read_window[0] <= cycle <= self.read_window[1])
 
     # =========================================================================
     # Register file
@@ -839,45 +848,41 @@ class CalModel:
         output = (data >> 16) & 1
         if (not output and row >= IN_SPY_ROWS) or lane >= NUM_LANES or (output and lane):
             return True
-        busy = self.spy_busy(cycle, output)
-        if busy:
+        if self.spy_busy(cycle, output):
             return True
-        certain = busy is not None
-        self.writes.append(('call', lambda: self._move_row(data, certain)))
-        return None if not certain else False
+        self.writes.append(('call', lambda: self._move_row(data)))
+        return False
 
-    def _move_row(self, data, certain):
+    def _move_row(self, data):
         row = data & 0x7F
         lane = (data >> 8) & 0x3F
         output = (data >> 16) & 1
         to_row = (data >> 17) & 1
-        self.command = data & CMD_FIELDS if certain else None
+        self.command = data & CMD_FIELDS
         if output and to_row:
             words = self.buffer
             beats = None
-            if certain and None not in words:
+            if None not in words:
                 beats = [words[2 * k] | words[2 * k + 1] << 32 for k in range(FRAME_BEATS)]
             self.spy_out[row] = beats
         elif output:
             beats = self.spy_out[row]
             for k in range(FRAME_BEATS):
-                known = certain and beats is not None
-                self.buffer[2 * k] = beats[k] & WORD_MASK if known else None
-                self.buffer[2 * k + 1] = beats[k] >> 32 if known else None
+                self.buffer[2 * k] = None if beats is None else beats[k] & WORD_MASK
+                self.buffer[2 * k + 1] = None if beats is None else beats[k] >> 32
         elif to_row:
             words = self.buffer[:9]
             value = None
-            if certain and None not in words:
+            if None not in words:
                 value = (words[8] & 3) << 256
                 for w in range(8):
                     value |= words[w] << (32 * w)
             self.spy_in[row][lane] = value
         else:
-            word = self.spy_in[row][lane] if certain else None
-            status = self.spy_in_status[row] if certain else None
+            word = self.spy_in[row][lane]
             for w in range(8):
                 self.buffer[w] = None if word is None else (word >> (32 * w)) & WORD_MASK
             self.buffer[8] = None if word is None else word >> 256
-            self.buffer[9] = status
+            self.buffer[9] = self.spy_in_status[row]
             self.buffer[10] = None
             self.buffer[11] = None

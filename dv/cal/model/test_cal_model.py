@@ -580,8 +580,8 @@ def test_spy_records_until_freeze():
 
     # the input RAM is free once the last row write is over, the output RAM after the
     # last recorded frame has left
-    assert bench.write(145, cm.SPY_CMD, 3)[0] is None
-    assert bench.read(146, cm.SPY_CMD)[1] is None
+    assert bench.write(145, cm.SPY_CMD, 3)[0] is False
+    assert bench.read(146, cm.SPY_CMD)[1] == 3
 
     # pops 105 to 135 are recorded, 145 on are not
     model = bench.model
@@ -618,6 +618,102 @@ def test_freeze_by_mask():
     assert bench.read(511, cm.STATUS)[1] & 1 << 7
     assert bench.model.spy_out[20] == bench.model.frames[20]['beats']
     assert bench.model.spy_out[21] is None
+
+
+def window_probe(writes, cycle, command, bench=None):
+    """PSLVERR of a spy command whose access cycle is the given cycle."""
+    bench = bench or started(count=80)
+    result = None
+    for at, addr, data in sorted(writes + [(cycle, cm.SPY_CMD, command)]):
+        if at == cycle and addr == cm.SPY_CMD:
+            result = bench.write(at, addr, data)[0]
+        else:
+            assert bench.write(at, addr, data)[0] is False, (at, addr)
+    return result
+
+
+IN_CMD = 3 | 5 << 8
+OUT_CMD = 1 << 16 | 3
+
+
+def test_spy_mode_window_cycles():
+    # the commit lands at pop 115, and the one back waits for bank 0's last beat at 310
+    enter = [(100, cm.MODE, 0x10), (113, cm.CTRL, cm.CTRL_ENABLE | cm.CTRL_COMMIT)]
+    leave = enter + [(150, cm.MODE, 0), (200, cm.CTRL, cm.CTRL_ENABLE | cm.CTRL_COMMIT)]
+    for command in (IN_CMD, OUT_CMD):
+        assert window_probe(enter, 115, command) is False
+        assert window_probe(enter, 116, command) is True
+        assert window_probe(leave, 315, command) is True
+    assert window_probe(leave, 316, IN_CMD) is False
+
+    # frames recorded up to pop 305 hold the output RAM until 510
+    assert window_probe(leave, 316, OUT_CMD) is True
+    assert window_probe(leave, 510, OUT_CMD) is True
+    assert window_probe(leave, 511, OUT_CMD) is False
+
+
+def test_injection_window_cycles():
+    enter = [(100, cm.MODE, 0x20), (113, cm.CTRL, cm.CTRL_ENABLE | cm.CTRL_COMMIT)]
+    leave = enter + [(150, cm.MODE, 0), (200, cm.CTRL, cm.CTRL_ENABLE | cm.CTRL_COMMIT)]
+    for command in (IN_CMD, OUT_CMD):
+        assert window_probe(enter, 115, command) is False
+        assert window_probe(enter, 116, command) is True
+        assert window_probe(leave, 315, command) is True
+    assert window_probe(leave, 316, IN_CMD) is False
+
+    # injected pop 315 is the last recorded one
+    assert window_probe(leave, 520, OUT_CMD) is True
+    assert window_probe(leave, 521, OUT_CMD) is False
+
+
+def test_freeze_window_cycles():
+    # the CTRL write holds cycle a itself, so the command goes to a - 1 or a + 1
+    enter = [(5, cm.MODE, 0x10), (6, cm.CTRL, cm.CTRL_COMMIT)]
+    frozen = enter + [(20, cm.CTRL, cm.CTRL_FREEZE)]
+    thawed = frozen + [(30, cm.CTRL, 0)]
+    for command in (IN_CMD, OUT_CMD):
+        assert window_probe(enter, 8, command, Bench()) is True
+        assert window_probe(frozen, 19, command, Bench()) is True
+        assert window_probe(frozen, 21, command, Bench()) is False
+        assert window_probe(thawed, 29, command, Bench()) is False
+        assert window_probe(thawed, 31, command, Bench()) is True
+
+
+def test_row_write_and_flag_freeze_window_cycles():
+    # FREEZE written in pop cycle 135 still records it, and its row write ends at 139
+    frozen = [(135, cm.CTRL, cm.CTRL_ENABLE | cm.CTRL_FREEZE)]
+    assert window_probe(frozen, 139, IN_CMD, spy_started()) is True
+    assert window_probe(frozen, 140, IN_CMD, spy_started()) is False
+
+    # the RESYNC frame's last beat is in 310, and the row write of pop 305 ends at 309
+    masked = [(20, cm.FREEZE_MASK, 1 << RESYNC)]
+    assert window_probe(masked, 311, IN_CMD, spy_started()) is True
+    assert window_probe(masked, 312, IN_CMD, spy_started()) is False
+    assert window_probe(masked, 312, OUT_CMD, spy_started()) is True
+
+
+def test_injection_read_window_after_disable():
+    # ENABLE cleared at injected pop 335, whose read of the next row runs to 340, and
+    # the commit lands while idle in 338
+    writes = [(100, cm.MODE, 0x20), (113, cm.CTRL, cm.CTRL_ENABLE | cm.CTRL_COMMIT),
+              (120, cm.MODE, 0), (335, cm.CTRL, 0), (337, cm.CTRL, cm.CTRL_COMMIT)]
+    assert window_probe(writes, 336, IN_CMD) is True
+    assert window_probe(writes, 339, IN_CMD) is True
+    assert window_probe(writes, 340, IN_CMD) is True
+    assert window_probe(writes, 341, IN_CMD) is False
+
+
+def test_command_before_recorded_row_write():
+    # a command in pop cycle 115 writes row 1 first, and the recording of id 1 follows
+    bench = started(count=80)
+    for k in range(9):
+        bench.write(90 + k, cm.SPY_BUF + 4 * k, 0xA5A5A5A5)
+    writes = [(100, cm.MODE, 0x10), (113, cm.CTRL, cm.CTRL_ENABLE | cm.CTRL_COMMIT)]
+    assert window_probe(writes, 115, 1 << 17 | 1, bench) is False
+    bench.run_to(116)
+    assert bench.model.spy_in_status[1] == 1 | 1 << 9
+    assert bench.model.spy_in[1][0] >> 224 != 0xA5A5A5A5
+    assert bench.model.command == 1 << 17 | 1
 
 
 def test_spy_write_and_read_back_input_row():
