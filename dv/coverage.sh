@@ -54,8 +54,20 @@ fi
 # code, so the suffix keeps it in sim.rc as make test does.
 keep_build=()
 cocotb_verilator() {
+  # Under make -j each run holds a token of make's jobserver, and the
+  # Verilator build inside it draws on the same jobserver instead of its own
+  # -j, so that simulations and compilers stay within make's job slots.
+  local jobserver token='' slot
+  local -a build_args=()
+  jobserver=$(sed -n 's/.*--jobserver-auth=fifo:\([^ ]*\).*/\1/p' <<< "${MAKEFLAGS:-}")
+  if [[ -n $jobserver ]]; then
+    exec {slot}<> "$jobserver"
+    read -r -N 1 -u "$slot" token
+    build_args=(BUILD_ARGS=)
+  fi
+
   mkdir -p "$1"
-  PYTHONPATH=$5 make -s "${keep_build[@]}" -C "$1" -f "$sim_makefile" "$6" \
+  PYTHONPATH=$5 make -s "${keep_build[@]}" "${build_args[@]}" -C "$1" -f "$sim_makefile" "$6" \
     SIM=verilator TOPLEVEL_LANG=verilog SIM_BUILD="$out/obj/$3" \
     COCOTB_TOPLEVEL="$3" COCOTB_TEST_MODULES="$4" COCOTB_RANDOM_SEED="$seed" \
     COCOTB_HDL_TIMEUNIT=1ns COCOTB_HDL_TIMEPRECISION=1ps \
@@ -63,6 +75,13 @@ cocotb_verilator() {
     EXTRA_ARGS="--coverage-line --assert --x-assign unique --x-initial unique -Wno-SYMRSVDWORD$split_args" \
     COCOTB_PLUSARGS="+verilator+rand+reset+$start_state +verilator+seed+$seed" \
     SIM_CMD_SUFFIX='; echo $$? > sim.rc' > "$1/sim.log" 2>&1
+  local status=$?
+
+  if [[ -n $jobserver ]]; then
+    printf '%s' "$token" >&"$slot"
+    exec {slot}>&-
+  fi
+  return $status
 }
 
 rm -rf "$out/obj" "$out/unit" "$out/top" "$out/annotated"
