@@ -166,17 +166,24 @@ awk -F"[\001\002']" '/^C/ {
   }' rtl.dat | (read -r head; echo "$head"; sort) | tee files.txt
 
 # Cover points: every labelled cover property of the block's checkers, with
-# its count from the database. A point the database lacks counts as missed.
+# its count from the database and the runs that hit it. A point the database
+# lacks counts as missed.
 covers_status=0
 if [[ $top == vmt_cal_top ]]; then
   awk -F"[\001\002']" '/^C/ {
       delete key
       for (i = 3; i < NF; i += 2) key[$i] = $(i + 1)
       if (key["t"] != "user") next
-      file = key["f"]; sub(".*/", "", file)
-      hits[file " " key["o"]] += $NF
+      file = key["f"]; sub(".*/", "", file); point = file " " key["o"]
+      hits[point] += $NF
+      run = FILENAME; sub("/coverage.dat$", "", run); sub(".*/", "", run)
+      if ($NF > 0 && !((point, run) in seen)) {
+        seen[point, run] = 1; separator = point in runs ? "," : ""
+        runs[point] = runs[point] separator run
+      }
     }
-    END { for (point in hits) print point, hits[point] }' merged.dat | sort > user.txt
+    END { for (point in hits) print point, hits[point], point in runs ? runs[point] : "-" }' \
+    unit/*/coverage.dat top/*/coverage.dat | sort > user.txt
   awk '/cover property/ {
       label = $0 ~ /^ *[A-Za-z_][A-Za-z0-9_]* *:/ ? $0 : previous
       if (match(label, /^ *[A-Za-z_][A-Za-z0-9_]* *:/)) {
@@ -185,9 +192,9 @@ if [[ $top == vmt_cal_top ]]; then
       } else print FILENAME, "unlabelled"
     }
     NF { previous = $0 }' "$root"/dv/checkers/vmt_cal_*.sv | sort -u > expected.txt
-  awk 'NR == FNR { hits[$1 " " $2] = $3; next }
+  awk 'NR == FNR { hits[$1 " " $2] = $3; runs[$1 " " $2] = $4; next }
     { point = $1 " " $2; count = point in hits ? hits[point] : 0
-      printf "%-24s %-36s %8d\n", $1, $2, count
+      printf "%-20s %-30s %9d  %s\n", $1, $2, count, point in runs ? runs[point] : "-"
       if (count == 0) { print "coverage: cover point " $2 " of " $1 " not hit" > "/dev/stderr"; missed++ }
       total++ }
     END { printf "cover points: %d of %d hit\n", total - missed, total; exit missed > 0 || total == 0 }' \
