@@ -54,15 +54,17 @@ fi
 # code, so the suffix keeps it in sim.rc as make test does.
 keep_build=()
 cocotb_verilator() {
-  # Under make -j each run holds a token of make's jobserver, and the
-  # Verilator build inside it draws on the same jobserver instead of its own
-  # -j, so that simulations and compilers stay within make's job slots.
-  local jobserver token='' slot
+  # Under make -j each run holds a job slot, the script's own while it is
+  # free or else a token of make's jobserver, and the Verilator build inside
+  # draws on the same jobserver instead of its own -j. A run waits for either
+  # of the two, because two scripts under -j2 would otherwise hold both slots
+  # while their runs wait for tokens.
+  local jobserver token='' slot own
   local -a build_args=()
   jobserver=$(sed -n 's/.*--jobserver-auth=fifo:\([^ ]*\).*/\1/p' <<< "${MAKEFLAGS:-}")
   if [[ -n $jobserver ]]; then
-    exec {slot}<> "$jobserver"
-    read -r -N 1 -u "$slot" token
+    exec {slot}<> "$jobserver" {own}> "$out/obj/own_slot.lock"
+    until flock -n "$own" || read -r -t 1 -N 1 -u "$slot" token; do :; done
     build_args=(BUILD_ARGS=)
   fi
 
@@ -78,8 +80,8 @@ cocotb_verilator() {
   local status=$?
 
   if [[ -n $jobserver ]]; then
-    printf '%s' "$token" >&"$slot"
-    exec {slot}>&-
+    [[ -z $token ]] || printf '%s' "$token" >&"$slot"
+    exec {slot}>&- {own}>&-
   fi
   return $status
 }
