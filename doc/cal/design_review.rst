@@ -69,12 +69,12 @@ written. Each was shown by a worked case.
    =====  ================================================  ========  ================================================  ===========================================
    Id     Failing case                                      Severity  Fix                                               Covered by
    =====  ================================================  ========  ================================================  ===========================================
-   CR-11  A deposit confined to one tower block gives a     serious   None in this release. The jet rule of section 7   model test test_single_block_deposit_makes_no_jet
-          3 by 3 plateau of equal jet sums. The tie rule              is kept as planned. A seed taken as the local
-          picks the top-left position, whose own block is             maximum of the block sums, with the jet sum
-          empty, so no jet is found below JET_SEED. A                 formed around it, would find such jets, and
-          small deposit elsewhere in the window can move              needs a revised plan and its review.
-          the unique maximum onto an empty block as well.
+   CR-11  A deposit confined to one tower block gives a     serious   Jets are seeded on the local maximum of the       test_cal_jets.test_jet_single_block,
+          3 by 3 plateau of equal jet sums. The tie rule              block compare values, a saturated block           test_cal_jets.test_jet_ties,
+          picks the top-left position, whose own block is             comparing as 2047, and the ET is the 6 by 6 jet   test_cal_jets.test_jet_shared_towers,
+          empty, so no jet is found below JET_SEED. A                 sum around the seed (interface section 7).        test_cal_jets.test_jet_saturation_and_halo,
+          small deposit elsewhere in the window can move                                                                test_cal_jets.test_jet_random_blocks,
+          the unique maximum onto an empty block as well.                                                               model test test_single_block_deposit_seeds_its_block
    CR-12  A lone tower in core row or column 4 is not       none      Intended. The tied halo anchor comes first in     model test test_eg_edge_anchor_uses_halo_neighbours
           reported by this region.                                    raster order, so the neighbouring region
                                                                       reports the cluster and it is not counted twice.
