@@ -20,5 +20,5 @@ bind vmt_cal_sort vmt_cal_sort_chk #(
     .out_pos       (out_pos),
     .out_data      (out_data),
     .out_count     (out_count),
-    .running_q     (running_q)
+    .merged_q      ({quad_q, pair_q})
 );

@@ -32,8 +32,8 @@ module vmt_cal_sort_chk
     input logic [    CAL_TOP-1:0][DATA_W-1:0] out_data,
     input logic [CAL_COUNT_W-1:0]             out_count,
 
-    // internal state
-    input logic [CAL_TOP-1:0][ENTRY_W-1:0] running_q
+    // internal state, the pair and four-phase lists
+    input logic [1:0][CAL_TOP-1:0][ENTRY_W-1:0] merged_q
 );
 
   // ==========================================================================
@@ -162,23 +162,25 @@ module vmt_cal_sort_chk
   end
 
   // ==========================================================================
-  // Running list
+  // Merged lists
   // ==========================================================================
-  entry_t [CAL_TOP-1:0] running;
+  for (genvar list = 0; list < 2; list++) begin : g_list
+    entry_t [CAL_TOP-1:0] merged;
 
-  assign running = running_q;
+    assign merged = merged_q[list];
 
-  for (genvar slot = 0; slot + 1 < CAL_TOP; slot++) begin : g_running
-    ast_running_packed :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        running[slot+1].valid |-> running[slot].valid)
-    else $error("running slot %0d filled after an empty slot", slot + 1);
+    for (genvar slot = 0; slot + 1 < CAL_TOP; slot++) begin : g_merged
+      ast_merged_packed :
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          merged[slot+1].valid |-> merged[slot].valid)
+      else $error("list %0d slot %0d filled after an empty slot", list, slot + 1);
 
-    ast_running_sorted :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        running[slot+1].valid |-> running[slot].key > running[slot+1].key ||
-            (running[slot].key == running[slot+1].key && running[slot].pos <= running[slot+1].pos))
-    else $error("running slots %0d and %0d out of order", slot, slot + 1);
+      ast_merged_sorted :
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          merged[slot+1].valid |-> merged[slot].key > merged[slot+1].key ||
+              (merged[slot].key == merged[slot+1].key && merged[slot].pos <= merged[slot+1].pos))
+      else $error("list %0d slots %0d and %0d out of order", list, slot, slot + 1);
+    end
   end
 
 endmodule

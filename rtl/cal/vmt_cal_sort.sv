@@ -44,7 +44,7 @@ module vmt_cal_sort
 
   // in_step to out_valid, read by the bound checker
   /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned LATENCY = LEVELS + 4;
+  localparam int unsigned LATENCY = LEVELS + 5;
   /* verilator lint_on UNUSEDPARAM */
 
   typedef struct packed {
@@ -186,17 +186,15 @@ module vmt_cal_sort
   assign phase_count = g_level[LEVELS].count_q[0];
 
   // ==========================================================================
-  // Running top four and count
+  // Count of the crossing
   // ==========================================================================
-  logic                    crossing_start;
-  logic                    crossing_end;
-  list_t                   running_q;
-  list_t                   running_merged;
-  list_t                   running_next;
-  logic  [CAL_COUNT_W-1:0] count_q;
-  logic  [CAL_COUNT_W-1:0] count_base;
-  logic  [  CAL_COUNT_W:0] count_sum;
-  logic  [CAL_COUNT_W-1:0] count_next;
+  logic                   crossing_start;
+  logic                   crossing_end;
+  logic [CAL_COUNT_W-1:0] count_q;
+  logic [CAL_COUNT_W-1:0] count_base;
+  logic [  CAL_COUNT_W:0] count_sum;
+  logic [CAL_COUNT_W-1:0] count_next;
+  logic [CAL_COUNT_W-1:0] count_last_q;
 
   assign crossing_start = phase_step.phase == CAL_PHASE_W'(0);
   assign crossing_end = phase_step.phase == CAL_PHASE_W'(LAST_PHASE);
@@ -205,50 +203,143 @@ module vmt_cal_sort
   assign count_next     = count_sum > (CAL_COUNT_W + 1)'(COUNT_MAX) ? COUNT_MAX :
       count_sum[CAL_COUNT_W-1:0];
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else if (phase_step.valid) begin
+      count_q <= count_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_last_q <= '0;
+    end else if (phase_step.valid && crossing_end) begin
+      count_last_q <= count_next;
+    end
+  end
+
+  // ==========================================================================
+  // Phase merge tree
+  // ==========================================================================
+  // The eight phase lists are merged in pairs, then in fours, then whole, so
+  // no merge feeds back into itself and each has a cycle of its own. The
+  // earlier list of each merge waits in a hold register.
+  phase_step_t pair_step_q;
+  list_t       pair_hold_q;
+  list_t       pair_merged;
+  list_t       pair_q;
+  phase_step_t quad_step_q;
+  list_t       quad_hold_q;
+  list_t       quad_merged;
+  list_t       quad_q;
+  list_t       crossing_hold_q;
+  list_t       crossing_merged;
+
+  // pairs of phases
   vmt_cal_sort_merge #(
       .KEY_W (KEY_W),
       .POS_W (POS_W),
       .DATA_W(DATA_W)
-  ) u_running_merge (
-      .merge_first (running_q),
+  ) u_pair_merge (
+      .merge_first (pair_hold_q),
       .merge_second(phase_top),
-      .merge_top   (running_merged)
+      .merge_top   (pair_merged)
   );
-
-  // A new crossing takes its first phase as it is. The select comes after the
-  // merge to keep it off the compare inputs.
-  assign running_next = crossing_start ? phase_top : running_merged;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running_q <= '0;
-      count_q   <= '0;
-    end else if (phase_step.valid) begin
-      running_q <= running_next;
-      count_q   <= count_next;
+      pair_step_q <= '0;
+    end else begin
+      pair_step_q <= '{valid: phase_step.valid && phase_step.phase[0], phase: phase_step.phase};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_hold_q <= '0;
+    end else if (phase_step.valid && !phase_step.phase[0]) begin
+      pair_hold_q <= phase_top;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_q <= '0;
+    end else if (phase_step.valid && phase_step.phase[0]) begin
+      pair_q <= pair_merged;
+    end
+  end
+
+  // fours of phases
+  vmt_cal_sort_merge #(
+      .KEY_W (KEY_W),
+      .POS_W (POS_W),
+      .DATA_W(DATA_W)
+  ) u_quad_merge (
+      .merge_first (quad_hold_q),
+      .merge_second(pair_q),
+      .merge_top   (quad_merged)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quad_step_q <= '0;
+    end else begin
+      quad_step_q <= '{
+          valid: pair_step_q.valid && pair_step_q.phase[1],
+          phase: pair_step_q.phase
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quad_hold_q <= '0;
+    end else if (pair_step_q.valid && !pair_step_q.phase[1]) begin
+      quad_hold_q <= pair_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quad_q <= '0;
+    end else if (pair_step_q.valid && pair_step_q.phase[1]) begin
+      quad_q <= quad_merged;
+    end
+  end
+
+  // whole crossing
+  vmt_cal_sort_merge #(
+      .KEY_W (KEY_W),
+      .POS_W (POS_W),
+      .DATA_W(DATA_W)
+  ) u_crossing_merge (
+      .merge_first (crossing_hold_q),
+      .merge_second(quad_q),
+      .merge_top   (crossing_merged)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crossing_hold_q <= '0;
+    end else if (quad_step_q.valid && !quad_step_q.phase[2]) begin
+      crossing_hold_q <= quad_q;
     end
   end
 
   // ==========================================================================
   // Result
   // ==========================================================================
-  // The result is copied from the running list in the cycle after the last
-  // phase, which keeps the result flops and their enable off the merge path.
-  logic result_due_q;
+  logic result_due;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      result_due_q <= 1'b0;
-    end else begin
-      result_due_q <= phase_step.valid && crossing_end;
-    end
-  end
+  assign result_due = quad_step_q.valid && quad_step_q.phase[2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
     end else begin
-      out_valid <= result_due_q;
+      out_valid <= result_due;
     end
   end
 
@@ -259,14 +350,14 @@ module vmt_cal_sort
       out_pos        <= '0;
       out_data       <= '0;
       out_count      <= '0;
-    end else if (result_due_q) begin
+    end else if (result_due) begin
       for (int slot = 0; slot < CAL_TOP; slot++) begin
-        out_slot_valid[slot] <= running_q[slot].valid;
-        out_key[slot]        <= running_q[slot].key;
-        out_pos[slot]        <= running_q[slot].pos;
-        out_data[slot]       <= running_q[slot].data;
+        out_slot_valid[slot] <= crossing_merged[slot].valid;
+        out_key[slot]        <= crossing_merged[slot].key;
+        out_pos[slot]        <= crossing_merged[slot].pos;
+        out_data[slot]       <= crossing_merged[slot].data;
       end
-      out_count <= count_q;
+      out_count <= count_last_q;
     end
   end
 

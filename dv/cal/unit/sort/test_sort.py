@@ -17,8 +17,8 @@ TOP = 4
 COUNT_MAX = 255
 CROSSING_CYCLES = 10
 
-# e/gamma set 6 cycles, jet set 4 cycles from the phase-7 step
-LATENCY = {32: 6, 8: 4}
+# e/gamma set 7 cycles, jet set 5 cycles from the phase-7 step
+LATENCY = {32: 7, 8: 5}
 
 
 # =============================================================================
