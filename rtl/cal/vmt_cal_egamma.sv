@@ -30,6 +30,10 @@ module vmt_cal_egamma
   localparam int unsigned ANCHOR_COLS = CAL_CORE_SIZE + 2;
   localparam int unsigned SQUARE_W = CAL_EG_ISO_W;
   localparam int unsigned LIMIT_W = CAL_EG_ET_W + CAL_EG_HOE_W;
+  localparam int unsigned HOE_LOW_W = 2;  // EG_HOE bits of the low partial limit
+  localparam int unsigned HOE_HIGH_W = CAL_EG_HOE_W - HOE_LOW_W;
+  localparam int unsigned LIMIT_LOW_W = CAL_EG_ET_W + HOE_LOW_W;
+  localparam int unsigned LIMIT_HIGH_W = CAL_EG_ET_W + HOE_HIGH_W;
   localparam int unsigned HOE_SHIFT = 4;  // EG_HOE in 1/16
 
   typedef logic [CAL_EG_ET_W-1:0] cluster_t;
@@ -120,21 +124,23 @@ module vmt_cal_egamma
   // ==========================================================================
   // Stage 2: 4 x 4 sums and compares
   // ==========================================================================
-  cluster_t  [   ANCHOR_ROWS-1:0][ANCHOR_COLS-1:0] value;
-  cal_step_t                                       step_s2;
-  logic      [CAL_EG_ANCHORS-1:0]                  peak;
-  logic      [CAL_EG_ANCHORS-1:0]                  seed;
-  logic      [CAL_EG_ANCHORS-1:0][   SQUARE_W-1:0] square;
-  logic      [CAL_EG_ANCHORS-1:0][    LIMIT_W-1:0] limit;
-  logic      [CAL_EG_ANCHORS-1:0]                  peak_s2;
-  logic      [CAL_EG_ANCHORS-1:0]                  seed_s2;
-  logic      [CAL_EG_ANCHORS-1:0][   SQUARE_W-1:0] square_s2;
-  logic      [CAL_EG_ANCHORS-1:0][    LIMIT_W-1:0] limit_s2;
-  cluster_t  [CAL_EG_ANCHORS-1:0]                  ecal_s2;
-  logic      [CAL_EG_ANCHORS-1:0]                  ecal_sat_s2;
-  cluster_t  [CAL_EG_ANCHORS-1:0]                  hcal_s2;
-  logic      [CAL_EG_ANCHORS-1:0]                  tower_sat_s2;
-  logic      [  CAL_EG_ISO_W-1:0]                  iso_thr_s2;
+  cluster_t  [   ANCHOR_ROWS-1:0][ ANCHOR_COLS-1:0] value;
+  cal_step_t                                        step_s2;
+  logic      [CAL_EG_ANCHORS-1:0]                   peak;
+  logic      [CAL_EG_ANCHORS-1:0]                   seed;
+  logic      [CAL_EG_ANCHORS-1:0][    SQUARE_W-1:0] square;
+  logic      [CAL_EG_ANCHORS-1:0][ LIMIT_LOW_W-1:0] limit_low;
+  logic      [CAL_EG_ANCHORS-1:0][LIMIT_HIGH_W-1:0] limit_high;
+  logic      [CAL_EG_ANCHORS-1:0]                   peak_s2;
+  logic      [CAL_EG_ANCHORS-1:0]                   seed_s2;
+  logic      [CAL_EG_ANCHORS-1:0][    SQUARE_W-1:0] square_s2;
+  logic      [CAL_EG_ANCHORS-1:0][ LIMIT_LOW_W-1:0] limit_low_s2;
+  logic      [CAL_EG_ANCHORS-1:0][LIMIT_HIGH_W-1:0] limit_high_s2;
+  cluster_t  [CAL_EG_ANCHORS-1:0]                   ecal_s2;
+  logic      [CAL_EG_ANCHORS-1:0]                   ecal_sat_s2;
+  cluster_t  [CAL_EG_ANCHORS-1:0]                   hcal_s2;
+  logic      [CAL_EG_ANCHORS-1:0]                   tower_sat_s2;
+  logic      [  CAL_EG_ISO_W-1:0]                   iso_thr_s2;
 
   for (genvar r = 0; r < ANCHOR_ROWS; r++) begin : g_value_row
     for (genvar q = 0; q < ANCHOR_COLS; q++) begin : g_value_col
@@ -156,27 +162,34 @@ module vmt_cal_egamma
 
     assign square[k] = SQUARE_W'(ecal_s1[R-1][Q-1]) + SQUARE_W'(ecal_s1[R-1][Q+1]) +
         SQUARE_W'(ecal_s1[R+1][Q-1]) + SQUARE_W'(ecal_s1[R+1][Q+1]);
-    assign limit[k] = LIMIT_W'(hoe_thr_s1) * LIMIT_W'(ecal_s1[R][Q]);
+
+    // The limit EG_HOE * C is registered as two partial products and added
+    // in stage 3, because the whole product misses the cycle after layout.
+    assign limit_low[k] = LIMIT_LOW_W'(hoe_thr_s1[HOE_LOW_W-1:0]) * LIMIT_LOW_W'(ecal_s1[R][Q]);
+    assign limit_high[k] = LIMIT_HIGH_W'(hoe_thr_s1[CAL_EG_HOE_W-1:HOE_LOW_W]) *
+        LIMIT_HIGH_W'(ecal_s1[R][Q]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        peak_s2[k]      <= 1'b0;
-        seed_s2[k]      <= 1'b0;
-        square_s2[k]    <= '0;
-        limit_s2[k]     <= '0;
-        ecal_s2[k]      <= '0;
-        ecal_sat_s2[k]  <= 1'b0;
-        hcal_s2[k]      <= '0;
-        tower_sat_s2[k] <= 1'b0;
+        peak_s2[k]       <= 1'b0;
+        seed_s2[k]       <= 1'b0;
+        square_s2[k]     <= '0;
+        limit_low_s2[k]  <= '0;
+        limit_high_s2[k] <= '0;
+        ecal_s2[k]       <= '0;
+        ecal_sat_s2[k]   <= 1'b0;
+        hcal_s2[k]       <= '0;
+        tower_sat_s2[k]  <= 1'b0;
       end else if (step_s1.valid) begin
-        peak_s2[k]      <= peak[k];
-        seed_s2[k]      <= seed[k];
-        square_s2[k]    <= square[k];
-        limit_s2[k]     <= limit[k];
-        ecal_s2[k]      <= ecal_s1[R][Q];
-        ecal_sat_s2[k]  <= ecal_sat_s1[R][Q];
-        hcal_s2[k]      <= hcal_s1[k];
-        tower_sat_s2[k] <= tower_sat_s1[k];
+        peak_s2[k]       <= peak[k];
+        seed_s2[k]       <= seed[k];
+        square_s2[k]     <= square[k];
+        limit_low_s2[k]  <= limit_low[k];
+        limit_high_s2[k] <= limit_high[k];
+        ecal_s2[k]       <= ecal_s1[R][Q];
+        ecal_sat_s2[k]   <= ecal_sat_s1[R][Q];
+        hcal_s2[k]       <= hcal_s1[k];
+        tower_sat_s2[k]  <= tower_sat_s1[k];
       end
     end
   end
@@ -205,11 +218,13 @@ module vmt_cal_egamma
   cal_eg_t   [CAL_EG_ANCHORS-1:0] cand_s3;
 
   for (genvar k = 0; k < CAL_EG_ANCHORS; k++) begin : g_cand
+    logic [LIMIT_W-1:0] limit;
     logic hoe_pass;
     logic iso_pass;
     logic valid;
 
-    assign hoe_pass = ecal_sat_s2[k] || (LIMIT_W'({hcal_s2[k], HOE_SHIFT'(0)}) <= limit_s2[k]);
+    assign limit = (LIMIT_W'(limit_high_s2[k]) << HOE_LOW_W) + LIMIT_W'(limit_low_s2[k]);
+    assign hoe_pass = ecal_sat_s2[k] || (LIMIT_W'({hcal_s2[k], HOE_SHIFT'(0)}) <= limit);
     assign iso_pass = (square_s2[k] - SQUARE_W'(ecal_s2[k])) <= iso_thr_s2;
     assign valid = step_s2.valid && peak_s2[k] && seed_s2[k] && hoe_pass;
 
