@@ -44,6 +44,7 @@ module vmt_cal_sums
   localparam int unsigned PAIR_W = CAL_COLSUM_W + 1;
   localparam int unsigned ET_ACC_W = CAL_COLSUM_W + $clog2(CAL_CORE_SIZE);
   localparam int unsigned HALF_W = CAL_JET_ET_W + $clog2(CAL_JETS_PER_PHASE / 2);
+  localparam int unsigned PHASE_SUM_W = HALF_W + 1;
   localparam int unsigned HT_ACC_W = CAL_JET_ET_W + $clog2(CAL_PHASES * CAL_JETS_PER_PHASE);
   localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(STEPS - 1);
   localparam logic [CAL_PHASE_W-1:0] LAST_PHASE = CAL_PHASE_W'(CAL_PHASES - 1);
@@ -140,8 +141,8 @@ module vmt_cal_sums
   // multiplied and accumulated apart, because a whole 13 by 11-bit product
   // does not fit in one cycle. Each part is multiplied in 3-bit slices, and
   // the top bit of the high part is taken as a shifted coefficient. The
-  // accumulate stage adds the slices, because even a 6 by 11-bit product
-  // misses the cycle.
+  // next stage adds the slices, because even a 6 by 11-bit product misses
+  // the cycle.
   logic                                  product_valid_q;
   logic                                  product_first_q;
   logic                                  product_last_q;
@@ -211,6 +212,48 @@ module vmt_cal_sums
   end
 
   // ==========================================================================
+  // Part sum stage
+  // ==========================================================================
+  // The slices of each part are added in a stage of their own, so that the
+  // accumulators take one operand per cycle. Each part product fits in
+  // PART_W bits.
+  logic                                  part_valid_q;
+  logic                                  part_first_q;
+  logic                                  part_last_q;
+  part_t [  AXES-1:0][COLS_PER_STEP-1:0] high_part_q;
+  part_t [  AXES-1:0][COLS_PER_STEP-1:0] low_part_q;
+  logic  [PAIR_W-1:0]                    part_pair_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      part_valid_q <= 1'b0;
+      part_first_q <= 1'b0;
+      part_last_q  <= 1'b0;
+    end else begin
+      part_valid_q <= product_valid_q;
+      part_first_q <= product_first_q;
+      part_last_q  <= product_last_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      high_part_q <= '0;
+      low_part_q  <= '0;
+      part_pair_q <= '0;
+    end else if (product_valid_q) begin
+      for (int axis = 0; axis < AXES; axis++) begin
+        for (int m = 0; m < COLS_PER_STEP; m++) begin
+          high_part_q[axis][m] <= high_top_q[axis][m] + (high_upper_q[axis][m] <<< SLICE_W) +
+              high_lower_q[axis][m];
+          low_part_q[axis][m] <= (low_upper_q[axis][m] <<< SLICE_W) + low_lower_q[axis][m];
+        end
+      end
+      part_pair_q <= column_pair_q;
+    end
+  end
+
+  // ==========================================================================
   // Column accumulate stage
   // ==========================================================================
   part_acc_t [    AXES-1:0][COLS_PER_STEP-1:0] high_acc_q;
@@ -224,12 +267,11 @@ module vmt_cal_sums
         if (!rst_n) begin
           high_acc_q[axis][m] <= '0;
           low_acc_q[axis][m]  <= '0;
-        end else if (product_valid_q) begin
-          high_acc_q[axis][m] <= (product_first_q ? '0 : high_acc_q[axis][m]) +
-              PART_ACC_W'(high_top_q[axis][m]) + (PART_ACC_W'(high_upper_q[axis][m]) <<< SLICE_W) +
-              PART_ACC_W'(high_lower_q[axis][m]);
-          low_acc_q[axis][m] <= (product_first_q ? '0 : low_acc_q[axis][m]) +
-              (PART_ACC_W'(low_upper_q[axis][m]) <<< SLICE_W) + PART_ACC_W'(low_lower_q[axis][m]);
+        end else if (part_valid_q) begin
+          high_acc_q[axis][m] <= (part_first_q ? '0 : high_acc_q[axis][m]) +
+              PART_ACC_W'(high_part_q[axis][m]);
+          low_acc_q[axis][m] <= (part_first_q ? '0 : low_acc_q[axis][m]) +
+              PART_ACC_W'(low_part_q[axis][m]);
         end
       end
     end
@@ -238,8 +280,8 @@ module vmt_cal_sums
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       et_acc_q <= '0;
-    end else if (product_valid_q) begin
-      et_acc_q <= (product_first_q ? '0 : et_acc_q) + ET_ACC_W'(column_pair_q);
+    end else if (part_valid_q) begin
+      et_acc_q <= (part_first_q ? '0 : et_acc_q) + ET_ACC_W'(part_pair_q);
     end
   end
 
@@ -247,7 +289,7 @@ module vmt_cal_sums
     if (!rst_n) begin
       column_done_q <= 1'b0;
     end else begin
-      column_done_q <= product_valid_q && product_last_q;
+      column_done_q <= part_valid_q && part_last_q;
     end
   end
 
@@ -366,7 +408,7 @@ module vmt_cal_sums
   end
 
   // ==========================================================================
-  // HT half sums and accumulate
+  // HT half sums
   // ==========================================================================
   logic [  HALF_W-1:0] half_low_q;
   logic [  HALF_W-1:0] half_high_q;
@@ -400,11 +442,39 @@ module vmt_cal_sums
     end
   end
 
+  // ==========================================================================
+  // HT phase sum and accumulate
+  // ==========================================================================
+  logic [PHASE_SUM_W-1:0] phase_sum_q;
+  logic                   phase_valid_q;
+  logic                   phase_first_q;
+  logic                   phase_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_valid_q <= 1'b0;
+      phase_first_q <= 1'b0;
+      phase_last_q  <= 1'b0;
+    end else begin
+      phase_valid_q <= half_valid_q;
+      phase_first_q <= half_first_q;
+      phase_last_q  <= half_last_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_sum_q <= '0;
+    end else if (half_valid_q) begin
+      phase_sum_q <= PHASE_SUM_W'(half_low_q) + PHASE_SUM_W'(half_high_q);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ht_acc_q <= '0;
-    end else if (half_valid_q) begin
-      ht_acc_q <= (half_first_q ? '0 : ht_acc_q) + HT_ACC_W'(half_low_q) + HT_ACC_W'(half_high_q);
+    end else if (phase_valid_q) begin
+      ht_acc_q <= (phase_first_q ? '0 : ht_acc_q) + HT_ACC_W'(phase_sum_q);
     end
   end
 
@@ -412,7 +482,7 @@ module vmt_cal_sums
     if (!rst_n) begin
       ht_acc_done_q <= 1'b0;
     end else begin
-      ht_acc_done_q <= half_valid_q && half_last_q;
+      ht_acc_done_q <= phase_valid_q && phase_last_q;
     end
   end
 
