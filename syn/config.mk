@@ -10,7 +10,7 @@ export PLATFORM            = asap7
 export DESIGN_NAME         = $(PNR_TOP)
 export DESIGN_NICKNAME     = $(PNR_UNIT)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
-export SDC_FILE            = $(dir $(DESIGN_CONFIG))vmt_top.sdc
+export SDC_FILE            = $(or $(PNR_SDC),$(dir $(DESIGN_CONFIG))vmt_top.sdc)
 
 # ----------------------------------------------------------------------------
 # Corners
@@ -35,7 +35,9 @@ export GDS_ALLOW_EMPTY  = fake.*
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
-export CORE_UTILIZATION  = 45
+# A unit whose ports outnumber the pin places on the edge of its 45 % core
+# sets PNR_UTILIZATION, so that the die grows until every pin has a place.
+export CORE_UTILIZATION  = $(or $(PNR_UTILIZATION),45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60

@@ -3,7 +3,8 @@
 # Clock and port timing of the calorimeter trigger
 # ============================================================================
 
-# Times in ps, the unit of the standard-cell libraries.
+# Times in ps, the unit of the standard-cell libraries. The same file serves
+# the top and every unit top laid out alone.
 
 # ----------------------------------------------------------------------------
 # Clock
@@ -12,6 +13,10 @@ create_clock -name clk         -period 2500 [get_ports clk]
 create_clock -name clk_virtual -period 2500
 set_clock_uncertainty -setup 50 [get_clocks {clk clk_virtual}]
 set_clock_uncertainty -hold  20 [get_clocks {clk clk_virtual}]
+
+# Port delays are given against the clock of the neighbouring registers. The
+# router aligns this virtual clock with the tree of the unit, because at the
+# top those registers hang on the same tree.
 
 # ----------------------------------------------------------------------------
 # Ports
@@ -27,6 +32,9 @@ set_output_delay -min 50  -clock clk_virtual [all_outputs]
 # Exceptions
 # ----------------------------------------------------------------------------
 
-# rst_n enters the reset synchronizer of the top, whose assertion is
-# asynchronous by design. Its synchronized release is timed inside.
-set_false_path -from [get_ports rst_n]
+# At the top, rst_n enters only the reset synchronizer, whose assertion is
+# asynchronous. A unit top receives the synchronized release on rst_n instead,
+# which syn/vmt_reset.sdc times once the reset tree has been buffered.
+if {[llength [get_cells -quiet u_reset_sync*]] > 0} {
+  set_false_path -from [get_ports rst_n]
+}
