@@ -219,7 +219,7 @@ async def mode_episode(env, opmode, name, open_ram, open_late, close_ram, close_
     check_bank(env, x, opmode)
     await check_read_effect(env, opening)
 
-    # out again, the new row of each probe far from the recorded ones
+    # out again
     await env.cycles(CROSSING * length)
     await prepare_mode(env, Regs.OP_NORMAL)
     words = await arm(env, close_ram)
