@@ -10,7 +10,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, '..', 'model'))
@@ -24,6 +24,15 @@ from vmt_links import FrontEnd, LaneDriver, Responder  # noqa: E402
 
 PERIOD_NS = 2.5
 NUM_REQ_LANES = 8
+
+# A fault can stall a test for good, for example on an APB transfer that never
+# completes, so every test fails once it runs past its own length. That length
+# is an allowance for bring-up and directed steps plus three times the cycles of
+# the crossings the test asks for through crossings_param.
+WATCHDOG_BASE       = 100000
+WATCHDOG_PER_XING   = 30
+WATCHDOG_STEP       = 1000
+_watch = {'env': None, 'crossings': 0}
 
 
 def value_of(handle):
@@ -136,6 +145,9 @@ class Env:
         self.check_irq = False
         self.irq_checks = 0
         self.irq_levels = {}
+        self.watch_crossings = _watch['crossings']
+        _watch['crossings'] = 0
+        _watch['env'] = self
 
     def _model_log(self, text):
         if self.verbose_model:
@@ -168,6 +180,7 @@ class Env:
         dut.rep_data.value = 0
         await FallingEdge(dut.clk)
         cocotb.start_soon(self._run())
+        cocotb.start_soon(self._watchdog())
         await self.cycles(reset_cycles)
         self.release_reset()
         await self.cycles(settle)
@@ -185,6 +198,22 @@ class Env:
     async def until(self, cycle):
         while self.cycle < cycle:
             await FallingEdge(self.dut.clk)
+
+    # =========================================================================
+    # Cycle watchdog
+    # =========================================================================
+    def cycle_bound(self):
+        return WATCHDOG_BASE + WATCHDOG_PER_XING * self.watch_crossings
+
+    async def _watchdog(self):
+        try:
+            while self.cycle <= self.cycle_bound():
+                await Timer(WATCHDOG_STEP * PERIOD_NS, unit='ns')
+            raise AssertionError('cycle watchdog: test still running after %d cycles'
+                                 % self.cycle_bound())
+        finally:
+            if _watch['env'] is self:
+                _watch['env'] = None
 
     # =========================================================================
     # Cycle loop
@@ -619,7 +648,12 @@ def expected_text(expected):
 
 
 def crossings_param(default):
-    return int(os.environ.get('VMT_XINGS', default))
+    crossings = int(os.environ.get('VMT_XINGS', default))
+    if _watch['env'] is not None:
+        _watch['env'].watch_crossings += crossings
+    else:
+        _watch['crossings'] += crossings
+    return crossings
 
 
 async def bring_up(dut, seed, bank=None, half=0, pt_table=None, **env_options):

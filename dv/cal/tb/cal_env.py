@@ -10,7 +10,7 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, FallingEdge, ReadOnly
+from cocotb.triggers import Event, FallingEdge, ReadOnly, Timer
 
 import cal_algo
 import cal_model
@@ -24,6 +24,15 @@ MAX_SKEW  = 70
 JITTER    = 2
 ID_VALUE  = 0x56434A54
 
+# A fault can stall a test for good, for example on an APB transfer that never
+# completes, so every test fails once it runs past its own length. That length
+# is an allowance for bring-up and directed steps plus three times the cycles of
+# the crossings the test asks for through crossings_param.
+WATCHDOG_BASE     = 100000
+WATCHDOG_PER_XING = 3 * CROSSING
+WATCHDOG_STEP     = 1000
+_watch = {'env': None, 'crossings': 0}
+
 
 def value_of(handle):
     try:
@@ -33,7 +42,12 @@ def value_of(handle):
 
 
 def crossings_param(default):
-    return int(os.environ.get('CAL_XINGS', default))
+    crossings = int(os.environ.get('CAL_XINGS', default))
+    if _watch['env'] is not None:
+        _watch['env'].watch_crossings += crossings
+    else:
+        _watch['crossings'] += crossings
+    return crossings
 
 
 # =============================================================================
@@ -385,6 +399,9 @@ class Env:
         self.stats = {'beats': 0, 'frames': 0, 'bad_frames': 0, 'missing_beats': 0,
                       'unexpected_beats': 0, 'irq_checks': 0, 'irq_high': 0,
                       'flags': [0] * 8}
+        self.watch_crossings = _watch['crossings']
+        _watch['crossings'] = 0
+        _watch['env'] = self
         self.check_packing()
 
     def error(self, text):
@@ -418,6 +435,7 @@ class Env:
         Clock(dut.clk, PERIOD_NS, unit='ns').start()
         await FallingEdge(dut.clk)
         cocotb.start_soon(self._run())
+        cocotb.start_soon(self._watchdog())
         await self.cycles(reset_cycles)
         self.release_reset()
         await self.cycles(settle)
@@ -435,6 +453,22 @@ class Env:
     async def until(self, cycle):
         while self.cycle < cycle:
             await FallingEdge(self.dut.clk)
+
+    # =========================================================================
+    # Cycle watchdog
+    # =========================================================================
+    def cycle_bound(self):
+        return WATCHDOG_BASE + WATCHDOG_PER_XING * self.watch_crossings
+
+    async def _watchdog(self):
+        try:
+            while self.cycle <= self.cycle_bound():
+                await Timer(WATCHDOG_STEP * PERIOD_NS, unit='ns')
+            raise AssertionError('cycle watchdog: test still running after %d cycles'
+                                 % self.cycle_bound())
+        finally:
+            if _watch['env'] is self:
+                _watch['env'] = None
 
     # =========================================================================
     # Cycle loop
