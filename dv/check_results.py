@@ -47,8 +47,10 @@ def main():
                 known_failed.append(name)
             else:
                 failed.append(f"{name} (exit {code})")
-        root = ET.parse(path).getroot()
-        cases = list(root.iter("testcase"))
+        try:
+            cases = list(ET.parse(path).getroot().iter("testcase"))
+        except ET.ParseError:
+            cases = []
         if not cases:
             missing.append(result)
         for case in cases:
