@@ -100,12 +100,16 @@ module vmt_cal_grid
   // The rows shift up by two per phase, so window row w always holds grid
   // row 2p + w. They carry no reset because they are read only while
   // grid_step.valid is high, which follows a load.
+  //
+  // The rows load in every cycle without a shift, not only on a pop, which
+  // keeps the late pop decision off the select of all grid flops. Pops are at
+  // least ten cycles apart, so a pop never falls in a shift cycle.
   grid_t rows_q;
 
   always_ff @(posedge clk) begin
-    if (align_grid_valid) begin
+    if (!shift) begin
       rows_q <= load_cells;
-    end else if (shift) begin
+    end else begin
       rows_q[CAL_ROWS-CAL_ROWS_PER_PHASE-1:0] <= rows_q[CAL_ROWS-1:CAL_ROWS_PER_PHASE];
     end
   end
