@@ -376,7 +376,7 @@ The first beat of the frame of a kept crossing popped in cycle t leaves in
 cycle t + L, where L is the latency of its bank, and beat k in cycle t + L +
 k. Frames leave in pop order. The results of a crossing are complete and
 queued D cycles after its pop. D is fixed and must be at most 40, and it was
-measured as 24 (``make cal-test``, test_cal_depth). The frame queue holds 64
+measured as 25 (``make cal-test``, test_cal_depth). The frame queue holds 64
 frames, which covers the largest latency of 511.
 
 9 Registers

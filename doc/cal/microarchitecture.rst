@@ -93,11 +93,11 @@ of the interface datasheet (section 1.1), and t is the cycle of the pop.
    eg_sort_step, eg_sort_cand    egamma    eg_sort               32 anchors of phase p in cycle t + 4 + p
    jet_all_step, jet_all_cand    jet       jet_sort, sums        8 jets of block row p + 2 in cycle
                                                                  t + 4 + p
-   jet_frame_valid               jet_sort  frame                 pulse in cycle t + 15, top four and count
+   jet_frame_valid               jet_sort  frame                 pulse in cycle t + 16, top four and count
                                                                  held until the next pulse
-   eg_frame_valid                eg_sort   frame                 pulse in cycle t + 17, top four and count
+   eg_frame_valid                eg_sort   frame                 pulse in cycle t + 18, top four and count
                                                                  held until the next pulse
-   sums_frame_valid              sums      frame                 pulse in cycle t + 22, et, ht, ex, ey and
+   sums_frame_valid              sums      frame                 pulse in cycle t + 23, et, ht, ex, ey and
                                                                  overflow held until the next pulse
    frame_all_done_valid          frame     regs                  flags and bank of a frame in the cycle
                                                                  after its last beat
@@ -133,14 +133,14 @@ schedule of a crossing popped in cycle t is listed in the following table.
    t + 9                 grid      column sums and core saturation in the
                                    holding register
    t + 9 to t + 16       sums      two column sums read per cycle
-   t + 15                jet_sort  top four jets and count
-   t + 15                sums      HT ready
-   t + 17                eg_sort   top four e/γ clusters and count
-   t + 21                sums      et, ex and ey ready
-   t + 22                sums      sums pulse
-   t + 23                frame     all five result FIFOs hold the crossing, and
+   t + 16                jet_sort  top four jets and count
+   t + 16                sums      HT ready
+   t + 18                eg_sort   top four e/γ clusters and count
+   t + 22                sums      et, ex and ey ready
+   t + 23                sums      sums pulse
+   t + 24                frame     all five result FIFOs hold the crossing, and
                                    the frame is assembled
-   t + 24                frame     frame queue write, so D = 24
+   t + 25                frame     frame queue write, so D = 25
    t + L − 1             frame     head register starts the frame
    t + L to t + L + 5    frame     beats 0 to 5 on the frame port
    t + L + 6             frame     frame_done to the register file
@@ -157,13 +157,13 @@ names the bound checker that asserts the figure in each simulation.
    pop to grid phase 0                     1       vmt_cal_grid_chk
    grid phase to e/γ candidates            3       vmt_cal_egamma_chk
    grid phase to jet candidates            3       vmt_cal_jet_chk
-   last e/γ phase to e/γ sorter result     6       vmt_cal_sort_chk
-   last jet phase to jet sorter result     4       vmt_cal_sort_chk
+   last e/γ phase to e/γ sorter result     7       vmt_cal_sort_chk
+   last jet phase to jet sorter result     5       vmt_cal_sort_chk
    last grid phase to column sum pulse     1       vmt_cal_grid_chk
-   column sum pulse to sums pulse          13      none
-   last jet phase to HT ready              4       none
+   column sum pulse to sums pulse          14      none
+   last jet phase to HT ready              5       none
    sums pulse to frame queue write         2       none
-   pop to frame queue write (D)            24      vmt_cal_frame_chk, constancy only
+   pop to frame queue write (D)            25      vmt_cal_frame_chk, constancy only
    frame start to beat 0                   1       vmt_cal_frame_chk
    ======================================  ======  ===================================
 
@@ -173,7 +173,7 @@ schedule was measured once in a simulation of ``vmt_cal_top`` at L = 64, which
 gave the same cycles for three consecutive crossings. ``vmt_cal_frame_chk``
 asserts that D is the same for every crossing and at most ``CAL_DEPTH_MAX``
 (40), but not its value. The sorter latency is the localparam ``LATENCY`` =
-``LEVELS`` + 4 of ``vmt_cal_sort``, with two merge levels for the e/γ sorter
+``LEVELS`` + 5 of ``vmt_cal_sort``, with two merge levels for the e/γ sorter
 and none for the jet sorter.
 
 4.1 Column sum holding register
@@ -196,9 +196,9 @@ The sorters and the sums unit hold their results until their next pulse. The
 frame builder queues the header, the core saturation bit, both sorter results
 and the sums in FIFOs of their own, with 4, 4, 2, 2 and 2 entries, and
 assembles a frame in the first cycle in which all five hold an entry. For a
-crossing popped in cycle t that is cycle t + 23, one cycle after the sums
+crossing popped in cycle t that is cycle t + 24, one cycle after the sums
 pulse, because the sums come last. The assembled payload and release stamp
-are registered and written into the queue RAM in cycle t + 24.
+are registered and written into the queue RAM in cycle t + 25.
 
 The queue RAM has a single port. A head read is issued when the RAM holds an
 entry and the head register is free or starts its frame in that cycle, unless
@@ -255,7 +255,9 @@ sums are registered ahead of the comparisons that use them.
           EG_ISO of the phase's bank
    2      compare values, eight neighbour comparisons, seed comparison, 4 by 4
           square as the sum of the four corner 2 by 2 sums, limit EG_HOE · C
-   3      16 · Hc against the limit, square less C against EG_ISO, candidate
+          as two partial products, of EG_HOE bits 1:0 and 4:2
+   3      sum of the partial limits, 16 · Hc against it, square less C against
+          EG_ISO, candidate
    =====  ======================================================================
 
 5.4 Jet finder
@@ -302,14 +304,15 @@ of the other list ahead of it. The group select and each merge level are
 registered. The e/γ sorter has four groups and two merge levels, and the jet
 sorter one group and none.
 
-A last merge combines the list of the phase with the running list of the
-crossing. At phase 0 the list of the phase is taken as it is, and the select
-is placed after the merge to keep it off the comparisons. The result is
-copied from the running list in the cycle after the last phase, which keeps
-the result flops and their enable off the merge path. Entries that are not
-candidates are cleared in the group, so empty slots carry zero fields through
-all stages. The counts of the groups are added along the tree and saturate at
-255 in the running stage.
+The eight phase lists of a crossing are then merged in a tree of three
+registered merges. The list of an even phase waits in a hold register and is
+merged with the list of the next phase, and the pair lists and the four-phase
+lists are combined in the same way, the earlier list always taken as the
+first. No merge feeds its own output back, so each has a whole cycle. The
+last merge loads the result flops directly. Entries that are not candidates
+are cleared in the group, so empty slots carry zero fields through all
+stages. The counts of the groups are added along the tree, summed over the
+phases with saturation at 255, and held at the last phase for the result.
 
 5.6 Energy sums
 ---------------
@@ -320,17 +323,18 @@ split into a high part of 7 bits and a low part of 6 bits, which are
 accumulated apart. Even a 6 by 11-bit product misses the cycle, so each part
 is multiplied by the signed 11-bit coefficient in 3-bit slices, and the top
 bit of the high part selects the coefficient shifted by 6. The operands and
-the slice products (four slices, two columns, two axes) are registered, and
-the accumulate stage adds the slices into 22-bit accumulators kept apart per
+the slice products (four slices, two columns, two axes) are registered. The
+next stage adds the slices of each part into a 19-bit part product, and the
+accumulate stage adds that product into 22-bit accumulators kept apart per
 column and part. The totals of the two columns are added in the next stage,
 and the result stage shifts the high total by 6, adds the low total, takes
 the floor by an arithmetic shift of 9 and clips to 16 bits. et is
 accumulated beside them from the sum of each column pair.
 
 The HT part registers the eight terms of a phase, adds them in two half sums
-of four and accumulates the halves. The column and HT parts of a crossing each
-wait in their result register for the other, and the HT part is always ready
-first.
+of four, adds the halves in the next stage and accumulates that phase sum.
+The column and HT parts of a crossing each wait in their result register for
+the other, and the HT part is always ready first.
 
 5.7 Frame builder and register file
 -----------------------------------
