@@ -237,7 +237,10 @@ load and stored with the tower (``cal_cell_t``, 26 bits), so the finders read
 them from flops. They are formed for the lane heads and for the staging
 register alike, ahead of the select of injected towers, because that select
 arrives late in the pop cycle. The grid shifts up by two rows per phase, and
-the finders read fixed window positions without a row multiplexer.
+the finders read fixed window positions without a row multiplexer. The grid
+loads in every cycle without a shift, so the late pop decision reaches only
+the phase counter and not the select of the 14,976 grid flops. Pops are at
+least ten cycles apart, so a pop never falls in a shift cycle.
 
 5.3 e/γ finder
 --------------
