@@ -7,9 +7,9 @@ import random
 
 import cocotb
 
-from cal_env import (CROSSING, EG_LOST, INJECTED, JET_LOST, Regs, bring_up, decode_frame,
-                     random_config)
-from cal_towers import NUM_LANES, Towers, lane_words, put, random_plan
+from cal_env import (CROSSING, EG_LOST, INJECTED, JET_LOST, LANE_OFF, Regs, bring_up,
+                     decode_frame, random_config)
+from cal_towers import CORE_LANES, NUM_LANES, Towers, lane_words, put, random_plan
 
 QUIET = {'empty': True}
 SEEDS = {'EG_SEED': 8, 'EG_HOE': 16, 'EG_ISO': 100, 'JET_SEED': 10}
@@ -192,4 +192,30 @@ async def test_mode_switches(dut):
             assert injected >= 15, 'too few injected frames after entering inject'
         else:
             assert frames - injected >= 15, 'too few link frames after leaving inject'
+    env.assert_clean()
+
+
+# =============================================================================
+# LANE_OFF cleared
+# =============================================================================
+
+@cocotb.test()
+async def test_lane_off_cleared(dut):
+    """A core lane enabled again while idle, so LANE_OFF clears."""
+    all_lanes = (1 << NUM_LANES) - 1
+    env = await bring_up(dut, 8401, latency=100, lane_enable=all_lanes & ~(1 << CORE_LANES[7]))
+    await env.wait_frames(10)
+    await env.enable(False)
+    await env.wait_idle()
+    before = decoded(env)
+    await env.set_lane_enable(all_lanes)
+    await env.enable(True)
+    await env.wait_frames(10, limit=CROSSING * 140 + 2000)
+    after = decoded(env, env.frames[len(before):])
+    off_before = sum(1 for f in before if (f['flags'] >> LANE_OFF) & 1)
+    off_after = sum(1 for f in after if (f['flags'] >> LANE_OFF) & 1)
+    env.log.info('LANE_OFF on %d of %d frames with the lane off, %d of %d after'
+                 % (off_before, len(before), off_after, len(after)))
+    assert before and off_before == len(before)
+    assert len(after) >= 10 and off_after == 0
     env.assert_clean()
