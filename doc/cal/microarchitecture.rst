@@ -356,8 +356,12 @@ transfer is decoded in its setup cycle, and register read data is selected by
 the captured address in the access cycle, so a read returns the value of that
 cycle. The IDLE check of a static write is also made in the access cycle, and
 it gates the static registers only, to keep the late IDLE term off the other
-enables. Each event counter adds in two 16-bit halves, with the carry into the
-high half taken from a flop that records the low half as all ones.
+enables. IDLE takes the drained state of each bank from two flops that record
+an in-flight count of zero and of one, so the count adder stays out of it.
+Each event counter adds in two 16-bit halves, with the carry into the high
+half taken from a flop that records the low half as all ones. A counter write
+is decoded in the setup cycle into a clear flop that is high in the access
+cycle only.
 
 6 Storage
 =========
@@ -476,13 +480,16 @@ and the tower mask applied as for any crossing.
 8.3 Register window
 -------------------
 
-The register file passes a spy window access to the spy in its APB setup
-cycle, and the spy answers each request in that cycle. A command moves its
-row in that cycle too, and the row buffer is filled from the RAM in the next
-one. The register file copies the answer into its reply flops, so a spy
-access completes without wait states. The spy refuses a command on a RAM that
-the datapath uses, with the busy terms of the interface datasheet
-(section 11.3), and a refused command moves nothing.
+The register file captures a spy window access in its setup cycle like any
+other and passes it to the spy in the access cycle, from the captured address
+and data and qualified by ``psel`` and ``penable``. The spy answers in that
+cycle, and its ready, error and read data drive ``pready``, ``pslverr`` and
+``prdata`` directly, so a spy access completes without wait states and a
+write acts only in the cycle in which its transfer completes. A command
+moves its row in the access cycle, and the row buffer is filled from the RAM
+in the next one. The spy refuses a command on a RAM that the datapath uses,
+with the busy terms of the interface datasheet (section 11.3), and a refused
+command moves nothing.
 
 9 Reset
 =======
@@ -654,9 +661,11 @@ The checks of ``vmt_cal_regs_chk`` are listed in the following table.
    Group               Checks
    ==================  ==========================================================
    APB                 ``pready`` only in an access cycle and never in reset,
-                       ``pslverr`` with ``pready``, no wait state, STATUS and
-                       ERR reads with the values of the access cycle, spy
-                       request held until answered and issued once
+                       ``pslverr`` with ``pready``, no wait state but on a
+                       command write, STATUS and ERR reads with the values of
+                       the access cycle, spy request only in an access cycle,
+                       held until answered, issued once and completing the
+                       transfer with the spy's error
    commit and banks    bank flips only from a pending commit and clears it,
                        ready only with an empty standby that holds the shadow,
                        bank fields held while in flight, in-flight count bound

@@ -84,13 +84,22 @@ module vmt_cal_regs_chk
   a_no_ready_in_reset :
   assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |-> !pready);
 
-  // Only a spy request that is not answered at once may add wait states.
+  // Only a spy command write may add wait states.
   a_zero_wait :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
   ) && $past(
-      psel && !penable && (!regs_spy_req.valid || spy_regs_resp.ready)
-  ) && psel && penable |-> pready);
+      psel && !penable
+  ) && psel && penable && !(pwrite && (paddr == 16'h8040)) |-> pready);
+
+  // The spy sees an access in its access cycle only, and only once answered.
+  a_spy_request_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      regs_spy_req.valid |-> psel && penable);
+
+  a_spy_answer_completes :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      regs_spy_req.valid && spy_regs_resp.ready |-> pready && (pslverr == spy_regs_resp.err));
 
   // Reads return the value of their access cycle.
   a_read_status_now :

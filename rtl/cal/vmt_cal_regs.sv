@@ -12,10 +12,7 @@ module vmt_cal_regs
     // APB4 slave
     input  logic [CAL_APB_ADDR_W-1:0] paddr,
     input  logic                      psel,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // phases are tracked from psel, the checker holds penable to the protocol
     input  logic                      penable,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                      pwrite,
     input  logic [CAL_APB_DATA_W-1:0] pwdata,
     input  logic [CAL_APB_STRB_W-1:0] pstrb,
@@ -168,9 +165,9 @@ module vmt_cal_regs
   logic                                              apb_write_q;
   logic     [       INDEX_W-1:0]                     apb_index_q;
   logic     [CAL_APB_DATA_W-1:0]                     apb_wdata_q;
+  logic                                              apb_spy_q;
   logic                                              reply_q;
   logic                                              reply_err_q;
-  logic     [CAL_APB_DATA_W-1:0]                     reply_rdata_q;
 
   // ==========================================================================
   // Crossings in flight
@@ -188,18 +185,35 @@ module vmt_cal_regs
     end
   end
 
+  logic [1:0] inflight_zero_q;
+  logic [1:0] inflight_one_q;
+  logic [1:0] bank_drained;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inflight_q <= '0;
+      inflight_q      <= '0;
+      inflight_zero_q <= '1;
+      inflight_one_q  <= '0;
     end else begin
       inflight_q <= inflight_next;
+      for (int bank = 0; bank < 2; bank++) begin
+        inflight_zero_q[bank] <= (inflight_next[bank] == '0);
+        inflight_one_q[bank]  <= (inflight_next[bank] == INFLIGHT_W'(1));
+      end
     end
   end
 
   // IDLE counts from the frame_done of the last crossing, the cycle after its
-  // last beat, so it looks at the count after that cycle.
-  assign block_idle = !enable_q && align_status.idle && !align_xing_valid &&
-      (inflight_next[0] == '0) && (inflight_next[1] == '0);
+  // last beat, so it looks at the count after that cycle. The next count is
+  // zero when it is zero now or one with a frame_done of the bank, because
+  // IDLE already excludes a pop and a frame_done needs a crossing in flight.
+  // This keeps the count adder off the static register enables.
+  for (genvar bank = 0; bank < 2; bank++) begin : g_drained
+    assign bank_drained[bank] = inflight_zero_q[bank] ||
+        (inflight_one_q[bank] && frame_done_valid && (frame_done.bank == 1'(bank)));
+  end
+
+  assign block_idle = !enable_q && align_status.idle && !align_xing_valid && (&bank_drained);
 
   // ==========================================================================
   // Address decode
@@ -377,47 +391,46 @@ module vmt_cal_regs
   // APB transfer
   // ==========================================================================
   // A transfer is captured in its setup cycle. Register read data and the
-  // IDLE check of a static write are formed in the access cycle. The spy
-  // window is requested straight from the bus in the setup cycle, so that a
-  // buffer access answered at once adds no wait state.
-  // The bus holds the request through any wait state of a command write.
+  // IDLE check of a static write are formed in the access cycle. A spy window
+  // access is handed to the spy in its access cycle from the captured fields,
+  // and the spy answers in that cycle unless a command write waits.
   logic apb_start;
-  logic capture;
+  logic apb_access;
+  logic spy_done;
   logic wr_en;
 
   assign apb_start = psel && !apb_busy_q;
-  assign capture = apb_start && (!spy_accept || spy_regs_resp.ready);
-  // The IDLE refusal of a static write is left to the static registers, so
-  // that the late block_idle stays off the enables of every other register.
+  assign apb_access = psel && penable;
+  assign spy_done = apb_spy_q && apb_access && spy_regs_resp.ready;
+  // A register reply is only ever high in the access phase of its transfer,
+  // so the late psel and penable are kept off the register enables. The IDLE
+  // refusal of a static write is left to the static registers, so that the
+  // late block_idle stays off the enables of every other register.
   assign wr_en = reply_q && apb_write_q && !reply_err_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      apb_busy_q    <= 1'b0;
-      apb_sel_q     <= SEL_NONE;
-      apb_write_q   <= 1'b0;
-      apb_index_q   <= '0;
-      apb_wdata_q   <= '0;
-      reply_q       <= 1'b0;
-      reply_err_q   <= 1'b0;
-      reply_rdata_q <= '0;
+      apb_busy_q  <= 1'b0;
+      apb_spy_q   <= 1'b0;
+      apb_sel_q   <= SEL_NONE;
+      apb_write_q <= 1'b0;
+      apb_index_q <= '0;
+      apb_wdata_q <= '0;
+      reply_q     <= 1'b0;
+      reply_err_q <= 1'b0;
     end else begin
-      if (capture) begin
+      if (apb_start) begin
         apb_busy_q  <= 1'b1;
+        apb_spy_q   <= spy_accept;
         apb_sel_q   <= addr_sel;
         apb_write_q <= pwrite;
         apb_index_q <= word_index[INDEX_W-1:0];
         apb_wdata_q <= pwdata;
-        reply_q     <= 1'b1;
-        if (spy_accept) begin
-          reply_err_q   <= spy_regs_resp.err;
-          reply_rdata_q <= pwrite ? '0 : spy_regs_resp.data;
-        end else begin
-          reply_err_q   <= access_err;
-          reply_rdata_q <= '0;
-        end
-      end else if (reply_q) begin
+        reply_q     <= !spy_accept;
+        reply_err_q <= !spy_accept && access_err;
+      end else if (reply_q || spy_done) begin
         apb_busy_q  <= 1'b0;
+        apb_spy_q   <= 1'b0;
         reply_q     <= 1'b0;
         reply_err_q <= 1'b0;
       end
@@ -426,25 +439,27 @@ module vmt_cal_regs
 
   logic apb_static_q;
   logic static_err;
+  logic spy_err;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_static_q <= 1'b0;
-    end else if (capture) begin
+    end else if (apb_start) begin
       apb_static_q <= pwrite && static_sel;
     end
   end
 
   assign static_err = reply_q && apb_static_q && !block_idle;
+  assign spy_err = apb_spy_q && spy_regs_resp.ready && spy_regs_resp.err;
 
-  assign pready = reply_q;
-  assign pslverr = reply_err_q || static_err;
-  assign prdata = (apb_sel_q == SEL_SPY) ? reply_rdata_q : read_data;
+  assign pready = reply_q || (apb_spy_q && spy_regs_resp.ready);
+  assign pslverr = reply_err_q || static_err || spy_err;
+  assign prdata = apb_spy_q ? spy_regs_resp.data : read_data;
 
-  assign regs_spy_req.valid = apb_start && spy_accept;
-  assign regs_spy_req.write = pwrite;
-  assign regs_spy_req.addr = paddr[CAL_SPY_ADDR_W+1:2];
-  assign regs_spy_req.data = pwdata;
+  assign regs_spy_req.valid = apb_spy_q && apb_access;
+  assign regs_spy_req.write = apb_write_q;
+  assign regs_spy_req.addr = CAL_SPY_ADDR_W'(apb_index_q);
+  assign regs_spy_req.data = apb_wdata_q;
 
   // ==========================================================================
   // Control registers
@@ -660,10 +675,25 @@ module vmt_cal_regs
   assign cnt_incr[CNT_JET_LOST] = frame_done_valid && frame_done.flags[CAL_FLAG_JET_LOST];
   assign cnt_incr[CNT_DISCARD] = discard_q;
 
-  for (genvar counter = 0; counter < NUM_COUNTERS; counter++) begin : g_counter
-    assign cnt_clear[counter] = wr_en && (apb_sel_q == SEL_COUNTER) &&
-        (apb_index_q[2:0] == 3'(counter));
+  // A counter write is decoded in the setup cycle into a clear flop that is
+  // high in the access cycle only, because the clear reaches every bit of
+  // the counter.
+  logic [NUM_COUNTERS-1:0] cnt_clear_q;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_clear_q <= '0;
+    end else if (apb_start || reply_q) begin
+      for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
+        cnt_clear_q[counter] <= apb_start && pwrite && !access_err &&
+            (addr_sel == SEL_COUNTER) && (word_index[2:0] == 3'(counter));
+      end
+    end
+  end
+
+  assign cnt_clear = cnt_clear_q;
+
+  for (genvar counter = 0; counter < NUM_COUNTERS; counter++) begin : g_counter
     vmt_cal_regs_counter #(
         .COUNT_W(CAL_CNT_W)
     ) u_counter (

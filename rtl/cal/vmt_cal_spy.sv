@@ -154,9 +154,10 @@ module vmt_cal_spy
   // ==========================================================================
   // Row buffer and command
   // ==========================================================================
-  // Every request is answered in its own cycle. A command moves its row in
-  // that cycle too, which is safe because the datapath only starts on a RAM
-  // in the cycle after a pop or a fetch request.
+  // Every request is answered in its own cycle, the access cycle of its
+  // transfer. A command moves its row in that cycle too, which is safe
+  // because the datapath only starts on a RAM in the cycle after a pop or a
+  // fetch request.
   spy_cmd_t                                     cmd_q;
   spy_cmd_t                                     cmd_new;
   logic                                         cmd_write;
@@ -242,7 +243,7 @@ module vmt_cal_spy
   logic        [   CAL_IN_ROW_W-1:0]                     xing_row;
   logic        [   CAL_IN_ROW_W-1:0]                     cmd_new_row;
   logic        [   CAL_IN_ROW_W-1:0]                     cmd_row;
-  logic                                                  row_first_step;
+  logic        [CAL_IN_SPY_ROWS-1:0]                     first_step_row_q;
 
   assign xing_status.bank = align_xing.bank;
   assign xing_status.resync = align_xing.resync;
@@ -251,7 +252,18 @@ module vmt_cal_spy
   assign xing_row = align_xing.id[CAL_IN_ROW_W-1:0];
   assign cmd_new_row = cmd_new.row[CAL_IN_ROW_W-1:0];
   assign cmd_row = cmd_q.row[CAL_IN_ROW_W-1:0];
-  assign row_first_step = row_write_q && (write_step_q == '0);
+
+  // The first step is decoded to one bit per row at the pop, so that the row
+  // compare stays off the enables of the flag flops.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_step_row_q <= '0;
+    end else begin
+      for (int row = 0; row < CAL_IN_SPY_ROWS; row++) begin
+        first_step_row_q[row] <= in_record && (xing_row == CAL_IN_ROW_W'(row));
+      end
+    end
+  end
 
   // A recorded row wins over a command write to it in the same cycle, as it
   // does in the macros, whose step writes come later.
@@ -264,10 +276,12 @@ module vmt_cal_spy
         flags_q[cmd_row][lane] <= buf_q[BUF_FLAGS][1:0];
       end
     end
-    if (row_first_step) begin
-      status_q[write_row_q] <= staging_status_q;
-      for (int lane = 0; lane < CAL_LANES; lane++) begin
-        flags_q[write_row_q][lane] <= {staging_q[lane].flag1, staging_q[lane].flag0};
+    for (int row = 0; row < CAL_IN_SPY_ROWS; row++) begin
+      if (first_step_row_q[row]) begin
+        status_q[row] <= staging_status_q;
+        for (int lane = 0; lane < CAL_LANES; lane++) begin
+          flags_q[row][lane] <= {staging_q[lane].flag1, staging_q[lane].flag0};
+        end
       end
     end
   end
