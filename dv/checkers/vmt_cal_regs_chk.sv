@@ -179,6 +179,11 @@ module vmt_cal_regs_chk
     ));
   end
 
+  // IDLE only when both banks are drained by the end of its cycle.
+  a_idle_drained :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      block_idle |=> (inflight_q[0] == '0) && (inflight_q[1] == '0));
+
   a_static_only_idle :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $changed(
       lane_en_q
