@@ -27,9 +27,13 @@ finders, the sorting, the sums and the frame packing.
 
 The four units whose logic is hardest to reach from the ports have unit
 benches of their own, with expected values from small Python models written
-in each bench from the datasheet. Every unit has a bound checker with
-concurrent assertions on its handshakes, FIFOs, counters and schedule, and
-all checkers are bound in every simulation.
+in each bench from the datasheet. The event counter has a bench as well, at
+8 bits, because its 32-bit saturation cannot be reached at the top level.
+Every unit has a bound checker with concurrent assertions on its handshakes,
+FIFOs, counters and schedule, and all checkers are bound in every
+simulation. A checker holds off until it has seen a reset, because a
+simulation starts from a random state and its first clock edge can come
+before the reset.
 
 1.1 Files
 ---------
@@ -47,8 +51,10 @@ The testbench files are listed in the following table.
    dv/cal/tb/cal_env.py             cycle loop, APB master, lane drivers, frame sink
    dv/cal/tb/cal_towers.py          tower generator and lane packing
    dv/cal/tb/test_cal_*.py          top-level tests
-   dv/cal/unit/<unit>/              unit benches of align, egamma, jet and sort
+   dv/cal/unit/<unit>/              unit benches of align, egamma, jet, sort and
+                                    regs_counter
    dv/checkers/vmt_cal_*_chk.sv     bound checkers, one per unit
+   dv/checkers/vmt_cal_cover.sv     functional cover points, bound into the top
    dv/cal/mutants/mutants.tsv       deliberate test bugs and their killing tests
    formal/cal/mutants/              equivalence proofs of the surviving test bugs
    ===============================  ==================================================
@@ -110,26 +116,35 @@ state of every flop.
                        writes, each test stopped by a watchdog of 4,000 cycles
    test_cal_hunting    a commit of a new RESTART_ID that applies in the cycle a
                        lane takes the marker of that identifier
+   test_cal_cover      et, ht, ex and ey saturated at both ends, and injection
+                       entered from idle
+   test_cal_points     an equal neighbour at each of the eight positions of both
+                       finders, four and five candidates of each kind, and every
+                       switch between the normal, spy and inject modes
    ==================  ==============================================================
 
 The unit benches are listed in the following table.
 
 .. table:: Unit benches
 
-   ========  ==============================================================
-   Bench     Cases
-   ========  ==============================================================
-   align     first start with skew and jitter, faults on leading and
-             lagging lanes, CR-1, CR-2 and CR-8, lane enable, injection
-             fetch timing, commits at error, hunting and discarded pops, and
-             random runs
-   egamma    every tie direction, the CR-4 cases, halo neighbours, EG_SEED,
-             EG_HOE and EG_ISO at their limits, and random windows
-   jet       every tie direction, saturated jets beside larger ones, JET_SEED
-             at its limit, halo neighbours, and random windows
-   sort      ties within and across phases, no and all candidates, count
-             saturation, back-to-back crossings, at both parameter sets
-   ========  ==============================================================
+   ============  ==============================================================
+   Bench         Cases
+   ============  ==============================================================
+   align         first start with skew and jitter, faults on leading and
+                 lagging lanes, CR-1, CR-2 and CR-8, lane enable, injection
+                 fetch timing, commits at error, hunting and discarded pops, and
+                 random runs
+   egamma        every tie direction, the CR-4 cases, halo neighbours, EG_SEED,
+                 EG_HOE and EG_ISO at their limits, and random windows
+   jet           every tie direction, saturated jets beside larger ones, JET_SEED
+                 at its limit, halo neighbours, and random windows
+   sort          ties within and across phases, no and all candidates, count
+                 saturation, back-to-back crossings, at both parameter sets
+   regs_counter  the event counter at 8 bits: counting to all ones and holding
+                 there, a clear with an event in the same cycle at every count,
+                 and random events, clears and resets against a count kept in
+                 the bench
+   ============  ==============================================================
 
 2.1 Formal proofs
 -----------------
@@ -142,6 +157,86 @@ free select input, so the proof covers every word. The same properties run as
 concurrent assertions in the bound checker in every simulation. The target
 also runs the equivalence proofs of the surviving test bugs.
 
+2.2 Cover points
+----------------
+
+The functional cover points are cover properties in ``vmt_cal_cover``, which
+is bound into ``vmt_cal_top`` and reads only nets of the top level: the frame
+port, the aligned crossing with its events, the register banks and the window
+that the grid presents to both finders. The finder points form the anchor
+sums and tower blocks from that window themselves, so they do not depend on
+how a finder is built. ``make cal-coverage`` builds with Verilator's
+``--coverage-user``, reads the count of every labelled cover property of the
+block's checkers from the merged coverage database, and fails naming each
+point that is missed or absent from the database.
+
+A tie point is hit when a reported anchor or jet position passes its seed,
+equals neighbour n and beats the other seven under the tie rule, so the tie
+alone decides whether it is a local maximum. The neighbour n is up_left, up,
+up_right, left, right, down_left, down or down_right, and each of the eight
+has a point for each finder. The mode switches are normal_to_spy,
+normal_to_inject, spy_to_normal, spy_to_inject, inject_to_normal and
+inject_to_spy. The points are listed in the following table with the tests
+that hit them.
+
+.. table:: Cover points
+
+   =============================  ==============================================  =================================
+   Point                          Hit when                                        Tests
+   =============================  ==============================================  =================================
+   c_sync_set                     a frame with SYNC                               test_cal_recovery, test_cal_modes
+   c_sync_clear                   a frame without SYNC after one with it          test_cal_recovery, test_cal_modes
+   c_saturated_set                a frame with SATURATED                          test_cal_review, test_cal_random
+   c_saturated_clear              a frame without SATURATED after one with it     test_cal_review, test_cal_random
+   c_eg_lost_set                  a frame with EG_LOST                            test_cal_points, test_cal_random
+   c_eg_lost_clear                a frame without EG_LOST after one with it       test_cal_points, test_cal_random
+   c_jet_lost_set                 a frame with JET_LOST                           test_cal_points, test_cal_random
+   c_jet_lost_clear               a frame without JET_LOST after one with it      test_cal_points, test_cal_random
+   c_sum_ovf_set                  a frame with SUM_OVF                            test_cal_cover, test_cal_random
+   c_sum_ovf_clear                a frame without SUM_OVF after one with it       test_cal_cover, test_cal_random
+   c_injected_set                 a frame with INJECTED                           test_cal_spy, test_cal_points
+   c_injected_clear               a frame without INJECTED after one with it      test_cal_spy, test_cal_points
+   c_lane_off_set                 a frame with LANE_OFF                           test_cal_review, test_cal_points
+   c_lane_off_clear               a frame without LANE_OFF after one with it      test_cal_points
+   c_resync_set                   a frame with RESYNC                             test_cal_modes, test_cal_recovery
+   c_resync_clear                 a frame without RESYNC after one with it        test_cal_modes, test_cal_recovery
+   c_cr4_sat_beside_400           an unsaturated anchor with C of at least 400    test_cal_review, test_cal_random
+                                  beside an anchor with E = 255
+   c_cr4_sat_skips_hoe            a saturated anchor that is a local maximum and  test_cal_review, test_cal_random
+                                  fails H/E by its sum
+   c_cr4_hcal_sat_small           an anchor with H = 255, no E = 255 and C        test_cal_review, test_cal_random
+                                  between 1 and 254
+   c_cr4_sat_jet_beside_larger    a saturated central block beside an             test_cal_review, test_cal_jets
+                                  unsaturated block with a larger sum
+   c_eg_tie_<n>                   an anchor whose local maximum the tie with      test_cal_points, test_cal_review
+                                  neighbour n decides
+   c_jet_tie_<n>                  a central block whose local maximum the tie     test_cal_points, test_cal_jets
+                                  with neighbour n decides
+   c_eg_lost_at_five              eg_count of 5 with EG_LOST                      test_cal_points, test_cal_random
+   c_eg_kept_at_four              eg_count of 4 without EG_LOST                   test_cal_points, test_cal_random
+   c_jet_lost_at_five             jet_cnt of 5 with JET_LOST                      test_cal_points, test_cal_random
+   c_jet_kept_at_four             jet_cnt of 4 without JET_LOST                   test_cal_points, test_cal_random
+   c_et_high                      et of 65,535                                    test_cal_cover
+   c_ht_high                      ht of 65,535                                    test_cal_cover
+   c_ex_high                      ex of +32,767                                   test_cal_cover
+   c_ex_low                       ex of -32,768                                   test_cal_cover
+   c_ey_high                      ey of +32,767                                   test_cal_cover
+   c_ey_low                       ey of -32,768                                   test_cal_cover
+   c_id_wrap                      a frame with id 0 without RESYNC after one      test_cal_modes, test_cal_random
+                                  with id 127
+   c_discard_after_decrease       a discarded pop while the active latency is     test_cal_modes
+                                  below that of the last kept crossing
+   c_commit_in_burst              a commit applied at a pop while a frame is on   test_cal_modes, test_cal_spy
+                                  the port
+   c_restart_at_restart_id        a kept RESYNC pop after a recovery with id      test_cal_recovery, test_cal_modes
+                                  equal to a non-zero RESTART_ID of its bank
+   c_mode_normal                  a kept pop whose bank has OPMODE normal         test_cal_random, test_cal_points
+   c_mode_spy                     a kept pop whose bank has OPMODE spy            test_cal_spy, test_cal_points
+   c_mode_inject                  a kept pop whose bank has OPMODE inject         test_cal_spy, test_cal_points
+   c_<a>_to_<b>                   a kept pop in mode b after one in mode a, for   test_cal_points
+                                  each of the six ordered pairs
+   =============================  ==============================================  =================================
+
 3 Results
 =========
 
@@ -149,11 +244,31 @@ The figures of the targets are in the README, each with the make target that
 measured it. The tests that fail and stay in the suite are listed in
 ``dv/cal/known_issues.txt``.
 
+``make cal-coverage`` runs every unit bench and every top-level module under
+Verilator, from a random state of every flop, and merges their coverage of
+``rtl/``. Its results are listed in the following table.
+
+.. table:: Coverage (``make cal-coverage``)
+
+   ============  ======  ======================
+   Measure       Target  Measured
+   ============  ======  ======================
+   line          90%     99.2% (377 of 380)
+   branch        90%     100.0% (418 of 418)
+   cover points  all     59 of 59
+   tests                 95 passed, 0 failed
+   ============  ======  ======================
+
+The three lines missed are the body of the constant function
+``core_lane_mask`` in ``vmt_cal_align``, which is evaluated during
+elaboration and never at run time. The points LANE_OFF clear, spy to inject
+and inject to spy are hit by test_cal_points alone.
+
 4 Not covered
 =============
 
 The following were not tested at the top level: a counter reaching all ones
-(32 bits), a hunting lane giving up its marker when a word arrives at its full
+at 32 bits (the unit bench reaches it at 8 bits), a hunting lane giving up its marker when a word arrives at its full
 FIFO (possible only beyond the skew of the datasheet), the number of wait
 states of a spy command, and lane words during reset, which are not
 observable because ENABLE is clear after a reset. The checks for unknown
