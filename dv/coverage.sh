@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # =============================================================================
 # coverage.sh
-# Line and branch coverage of the RTL under Verilator
+# Line, branch and cover-point coverage under Verilator
 # =============================================================================
 
 set -u
