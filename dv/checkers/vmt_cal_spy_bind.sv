@@ -4,7 +4,8 @@
 // ============================================================================
 
 bind vmt_cal_spy vmt_cal_spy_chk #(
-    .ADMIT_DEPTH(ADMIT_DEPTH)
+    .ADMIT_DEPTH(ADMIT_DEPTH),
+    .LEVEL_W    (ADMIT_LEVEL_W)
 ) u_spy_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
@@ -29,5 +30,6 @@ bind vmt_cal_spy vmt_cal_spy_chk #(
     .beat_write           (beat_write),
     .admit_head           (admit_head),
     .out_record_q         (out_record_q),
-    .out_beat_q           (out_beat_q)
+    .out_beat_q           (out_beat_q),
+    .admitted_q           (admitted_q)
 );

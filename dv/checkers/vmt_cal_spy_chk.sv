@@ -6,7 +6,8 @@
 module vmt_cal_spy_chk
   import vmt_cal_pkg::*;
 #(
-    parameter int unsigned ADMIT_DEPTH = CAL_QUEUE_DEPTH
+    parameter int unsigned ADMIT_DEPTH = CAL_QUEUE_DEPTH,
+    parameter int unsigned LEVEL_W     = $clog2(ADMIT_DEPTH + 1)
 ) (
     input logic clk,
     // The assertions sample the reset that the design uses asynchronously.
@@ -40,7 +41,8 @@ module vmt_cal_spy_chk
     input logic                      beat_write,
     input logic                      admit_head,
     input logic                      out_record_q,
-    input logic [CAL_BEAT_IDX_W-1:0] out_beat_q
+    input logic [CAL_BEAT_IDX_W-1:0] out_beat_q,
+    input logic [       LEVEL_W-1:0] admitted_q
 );
 
   // ==========================================================================
@@ -61,7 +63,6 @@ module vmt_cal_spy_chk
 
   assign reset_seen = reset_key_q == RESET_KEY;
 
-  localparam int unsigned LEVEL_W = $clog2(ADMIT_DEPTH + 1);
   localparam int unsigned SINCE_W = 4;
 
   // ==========================================================================
@@ -174,7 +175,8 @@ module vmt_cal_spy_chk
 
   a_output_command_refused :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      cmd_write && regs_spy_req.data[16] && (out_running || out_record_q) |-> spy_regs_resp.err);
+      cmd_write && regs_spy_req.data[16] && (out_running || (admitted_q != '0) || out_record_q)
+      |-> spy_regs_resp.err);
 
   a_refused_moves_nothing :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
