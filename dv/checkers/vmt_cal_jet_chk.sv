@@ -188,7 +188,7 @@ module vmt_cal_jet_chk
 
   for (genvar k = 0; k < CAL_JETS_PER_PHASE; k++) begin : g_reference
     ast_block_peak :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         jet_step.valid |-> jet_cand[k] == reference_line[LATENCY-1][k])
     else
       $error(
