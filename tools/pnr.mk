@@ -11,7 +11,7 @@ PNR_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # synthesis and layout of one unit: $(1) unit, $(2) top parameters,
 # $(3) file list, $(4) libraries, $(5) output folder, $(6) proof parts,
 # $(7) top module (vmt_UNIT when empty), $(8) constraints (syn/vmt_top.sdc
-# when empty), $(9) core utilization in percent (the configuration's when
+# when empty), $(9) side of a square die in um (sized by utilization when
 # empty). The netlists sit one folder below the job file because the
 # equivalence checker refuses inputs in its working folder.
 #
@@ -45,9 +45,10 @@ define pnr_layout
 	$(foreach m,$(6),$(call pnr_part_ref,$(m),$(4),$(3),$(5)))
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(CURDIR)/$(5)/flow PNR_TOP=$(call pnr_top,$(1),$(7)) PNR_UNIT=$(1) \
-	  PNR_SDC=$(CURDIR)/$(call pnr_sdc,$(8)) $(if $(9),PNR_UTILIZATION=$(9)) \
+	  PNR_SDC=$(CURDIR)/$(call pnr_sdc,$(8)) $(if $(9),PNR_DIE_SIDE=$(9)) \
 	  PNR_NETLIST=$(CURDIR)/$(5)/eq/synth.v OPENROAD_EXE=$(LAYPNR) $(call pnr_hook,$(6)) \
-	  POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/pnr_wiring.tcl NUM_CORES=$(PNR_CORES) \
+	  POST_CTS_TCL=$(CURDIR)/tools/pnr_hold.tcl POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/pnr_wiring.tcl \
+	  NUM_CORES=$(PNR_CORES) \
 	  finish > $(5)/flow.log 2>&1 || (tail -20 $(5)/flow.log; exit 1)
 endef
 
