@@ -35,12 +35,24 @@ export GDS_ALLOW_EMPTY  = fake.*
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
-# A unit whose ports outnumber the pin places on the edge of its 45 % core
-# sets PNR_UTILIZATION, so that the die grows until every pin has a place.
-export CORE_UTILIZATION  = $(or $(PNR_UTILIZATION),45)
+export PLACE_DENSITY     = 0.60
+
+# A unit whose ports outnumber the pin places on the edge of a 45 % core
+# sets PNR_DIE_SIDE in um and takes its pins on every track of M4 to M7. A die
+# grown until the default pin places suffice made a clock tree so long that
+# hold could not be repaired.
+ifeq ($(PNR_DIE_SIDE),)
+export CORE_UTILIZATION  = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
-export PLACE_DENSITY     = 0.60
+else
+PNR_CORE_SIDE           := $(shell expr $(PNR_DIE_SIDE) - 2)
+export DIE_AREA          = 0 0 $(PNR_DIE_SIDE) $(PNR_DIE_SIDE)
+export CORE_AREA         = 2 2 $(PNR_CORE_SIDE) $(PNR_CORE_SIDE)
+export IO_PLACER_H       = M4 M6
+export IO_PLACER_V       = M5 M7
+export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
+endif
 
 # ----------------------------------------------------------------------------
 # Repair
