@@ -7,26 +7,28 @@ module vmt_cal_frame_queue
   import vmt_cal_pkg::*;
 #(
     parameter  int unsigned PAYLOAD_W = 256,
-    localparam int unsigned ADDR_W    = $clog2(CAL_QUEUE_DEPTH),
-    localparam int unsigned LEVEL_W   = $clog2(CAL_QUEUE_DEPTH + 1)
+    parameter  int unsigned DEPTH     = CAL_QUEUE_DEPTH,
+    parameter  int unsigned TS_W      = CAL_TS_W,
+    localparam int unsigned ADDR_W    = $clog2(DEPTH),
+    localparam int unsigned LEVEL_W   = $clog2(DEPTH + 1)
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic [CAL_TS_W-1:0] stamp,
+    input logic            clk,
+    input logic            rst_n,
+    input logic [TS_W-1:0] stamp,
 
     input logic                 write,
-    input logic [ CAL_TS_W-1:0] write_release,
+    input logic [     TS_W-1:0] write_release,
     input logic [PAYLOAD_W-1:0] write_payload,
 
     output logic                 head_valid,
-    output logic [ CAL_TS_W-1:0] head_release,
+    output logic [     TS_W-1:0] head_release,
     output logic [PAYLOAD_W-1:0] head_payload,
     output logic                 head_start,
     output logic                 fetch,
     output logic [  LEVEL_W-1:0] level
 );
 
-  localparam int unsigned ENTRY_W = CAL_TS_W + PAYLOAD_W;
+  localparam int unsigned ENTRY_W = TS_W + PAYLOAD_W;
   localparam logic [LEVEL_W-1:0] LEVEL_NONE = '0;
 
   // ==========================================================================
@@ -72,9 +74,9 @@ module vmt_cal_frame_queue
   // it and goes one cycle later. The head register is free again from the
   // cycle after its frame starts, and the next frame starts six cycles later
   // at the earliest, so the delay never makes a frame late.
-  logic [CAL_TS_W-1:0] stamp_next;
+  logic [TS_W-1:0] stamp_next;
 
-  assign stamp_next = stamp + CAL_TS_W'(1);
+  assign stamp_next = stamp + TS_W'(1);
   assign head_start = head_valid && (head_release == stamp_next);
   assign fetch = (level_q != LEVEL_NONE) && !write && !fetch_q && (!head_valid || head_start);
 
@@ -92,7 +94,7 @@ module vmt_cal_frame_queue
   logic [ENTRY_W-1:0] ram_rdata;
 
   vmt_ram_sp #(
-      .DEPTH(CAL_QUEUE_DEPTH),
+      .DEPTH(DEPTH),
       .WIDTH(ENTRY_W),
       .MACRO("64x256"),
       .HOLD (1'b0)
