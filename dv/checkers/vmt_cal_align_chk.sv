@@ -329,6 +329,10 @@ module vmt_cal_align_chk
       xing_pop |->
       (keep == (!release_valid_q || (pop_release >= release_q + 32'(CAL_FRAME_GAP)))));
 
+  a_release_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (align_xing_valid && release_valid_q) |-> (pop_release >= release_q + 32'(CAL_FRAME_GAP)));
+
   a_id_step :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (align_xing_valid && last_id_valid_q && !align_xing.resync) |->
