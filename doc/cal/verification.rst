@@ -149,13 +149,57 @@ The unit benches are listed in the following table.
 2.1 Formal proofs
 -----------------
 
-``make cal-formal`` proves with SymbiYosys that the frame builder's FIFO
-(``vmt_cal_frame_fifo``) returns every pushed word exactly once, in order and
-unchanged, with its count, full and empty flags consistent, at depths 2, 3
-and 4 and a width of 4 bits, unbounded by k-induction. A word is tracked by a
-free select input, so the proof covers every word. The same properties run as
-concurrent assertions in the bound checker in every simulation. The target
-also runs the equivalence proofs of the surviving test bugs.
+``make cal-formal`` runs the SymbiYosys proofs listed in the following table.
+Every proof is unbounded, by k-induction, and every property of the table
+also runs as a concurrent assertion in the unit's bound checker in every
+simulation. The target also runs the equivalence proofs of the surviving test
+bugs.
+
+.. table:: Formal proofs (``make cal-formal``)
+
+   ===================  ==========================================  ===========================
+   Unit                 Property                                    Sizes
+   ===================  ==========================================  ===========================
+   vmt_cal_frame_fifo   every pushed word leaves exactly once, in   depth 2, 3 and 4, 4 bits
+                        order and unchanged, and the count and
+                        flags agree
+   vmt_cal_frame_queue  every written frame starts exactly at its   depth 2 with a 4-bit stamp,
+                        release, in write order, and none is lost   depth 4 with a 5-bit stamp,
+                        or started twice                            2-bit payload
+   vmt_cal_align        no two kept releases are less than six      full size
+                        cycles apart
+   ===================  ==========================================  ===========================
+
+In the FIFO proof a word is tracked by a free select input, so the proof
+covers every word.
+
+The queue proof compares the queue with a reference queue of the written
+frames. ``head_start`` must be high exactly in the cycles in which the stamp
+is one short of the release of the oldest frame held, so that the first beat
+of that frame leaves at its release. The frame started must carry that frame's
+payload, and no held frame's release may pass. The stamp starts at a free
+value, so the proof covers every position of its wrap. The writer is assumed
+to do no more than the frame builder does, as listed in the following table,
+where w is the stamp width. The queue's bound checker asserts the same limits
+at full size in every simulation.
+
+.. table:: Writer assumptions of the queue proof
+
+   ==================================  ===================  =================
+   Assumption                          Proof                Frame builder
+   ==================================  ===================  =================
+   cycles between writes               at least 2           at least 10
+   cycles from a write to its release  4 to 2^w − 1         24 to 511
+   cycles between releases             at least 6           at least 6
+   frames held at a write              fewer than depth     at most 50 of 64
+   ==================================  ===================  =================
+
+The alignment proof covers the whole unit at full size with every input free
+in every cycle. Commits, latency changes, restarts, ENABLE, injection switches
+and discards therefore come in any order, including orders the register file
+cannot produce. Its cover run, with every lane disabled to keep it short,
+reaches a kept release exactly six cycles after the last one, a discard, a
+kept pop with a commit and a switch between injected and link pops.
 
 2.2 Cover points
 ----------------
