@@ -244,6 +244,10 @@ module vmt_cal_frame_queue_formal #(
   assert property (@(posedge clk) !rst_n || !head_valid ||
       (head_release == due_release && head_payload == due_payload));
 
+  ast_head_due :
+  assert property (@(posedge clk) !rst_n || !head_valid ||
+      u_queue.head_due_q == (head_release == stamp_next));
+
   ast_read_entry :
   assert property (@(posedge clk) !rst_n || !u_queue.fetch_q ||
       u_queue.ram_rdata == {due_release, due_payload});

@@ -74,10 +74,9 @@ module vmt_cal_frame_queue
   // it and goes one cycle later. The head register is free again from the
   // cycle after its frame starts, and the next frame starts six cycles later
   // at the earliest, so the delay never makes a frame late.
-  logic [TS_W-1:0] stamp_next;
+  logic head_due_q;
 
-  assign stamp_next = stamp + TS_W'(1);
-  assign head_start = head_valid && (head_release == stamp_next);
+  assign head_start = head_valid && head_due_q;
   assign fetch = (level_q != LEVEL_NONE) && !write && !fetch_q && (!head_valid || head_start);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -111,6 +110,23 @@ module vmt_cal_frame_queue
   // ==========================================================================
   // Head register
   // ==========================================================================
+  // The release compare is taken one cycle ahead, against the release that
+  // the head holds in the next cycle and the stamp two ahead, so that the
+  // stamp increment and the compare stay off the fetch and level logic.
+  logic [TS_W-1:0] next_release;
+  logic [TS_W-1:0] stamp_ahead;
+
+  assign next_release = fetch_q ? ram_rdata[ENTRY_W-1-:TS_W] : head_release;
+  assign stamp_ahead  = stamp + TS_W'(2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_due_q <= 1'b0;
+    end else begin
+      head_due_q <= (next_release == stamp_ahead);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid <= 1'b0;
