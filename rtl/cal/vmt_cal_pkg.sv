@@ -219,7 +219,7 @@ package vmt_cal_pkg;
     logic                     sat;
     logic [CAL_JET_POS_W-1:0] eta;    // a - 2
     logic [CAL_JET_POS_W-1:0] phi;    // b - 2
-    logic [CAL_JET_ET_W-1:0]  et;     // compare value, 32767 when saturated
+    logic [CAL_JET_ET_W-1:0]  et;     // jet sum, 32767 when saturated
   } cal_jet_t;
 
   typedef struct packed {
