@@ -81,47 +81,56 @@ state of every flop.
 
 .. table:: Top-level tests
 
-   ==================  ==============================================================
-   Module              Cases
-   ==================  ==============================================================
-   test_cal_random     3,000 random crossings at L = 200
-   test_cal_targets    20,000 random crossings at L = 64 and at L = 200: exact
-                       latency, every frame bit for bit, no frame missing outside
-                       a declared gap
-   test_cal_depth      pipeline depth D from the pop to the frame queue, read at
-                       two internal nets
-   test_cal_review     CR-3 back-to-back φ profiles, the four CR-4 saturation
-                       cases, exact ties, edge clusters with halo neighbours, the
-                       tower mask and the lane enable of core and halo lanes
-   test_cal_recovery   flag0 and flag1 flips, a dropped and a duplicated word, an
-                       overflow and an empty lane at a read, each on a leading and
-                       a lagging lane at 70 cycles of skew, the restart at
-                       RESTART_ID, and 20,000 crossings with single faults
-   test_cal_modes      latency decreases with every last digit (CR-1), a restart in
-                       a discard window, restarts at every offset of the slowest
-                       marker (CR-2), a restart at the largest skew (CR-8), a
-                       commit during a burst, a latency increase, identifier
-                       wrap, ENABLE cleared with frames in flight, and static
-                       writes while busy
-   test_cal_spy        recording and freeze, a freeze at every offset of a
-                       crossing, a freeze by FREEZE_MASK, injection of rows 0 to 15
-                       with INJECTED and the restart on exit, refused commands
-   test_cal_regs       reset values, every field, every PSLVERR row, the commit
-                       rules, STATUS timing, counters, ERR and ``irq``, LANE_ERR
-                       and NOT_READY
-   test_cal_reset      reset from a random state, a reset in mid-traffic and in
-                       mid-frame, short reset pulses, and an APB access and lane
-                       words in the first cycle after release
-   test_cal_apb        back-to-back reads and writes without wait states, refused
-                       writes, each test stopped by a watchdog of 4,000 cycles
-   test_cal_hunting    a commit of a new RESTART_ID that applies in the cycle a
-                       lane takes the marker of that identifier
-   test_cal_cover      et, ht, ex and ey saturated at both ends, and injection
-                       entered from idle
-   test_cal_points     an equal neighbour at each of the eight positions of both
-                       finders, four and five candidates of each kind, and every
-                       switch between the normal, spy and inject modes
-   ==================  ==============================================================
+   ====================  ==============================================================
+   Module                Cases
+   ====================  ==============================================================
+   test_cal_random       3,000 random crossings at L = 200
+   test_cal_targets      20,000 random crossings at L = 64 and at L = 200: exact
+                         latency, every frame bit for bit, no frame missing outside
+                         a declared gap
+   test_cal_depth        pipeline depth D from the pop to the frame queue, read at
+                         two internal nets
+   test_cal_review       CR-3 back-to-back φ profiles, the four CR-4 saturation
+                         cases, exact ties, edge clusters with halo neighbours, the
+                         tower mask and the lane enable of core and halo lanes
+   test_cal_recovery     flag0 and flag1 flips, a dropped and a duplicated word, an
+                         overflow and an empty lane at a read, each on a leading and
+                         a lagging lane at 70 cycles of skew, the restart at
+                         RESTART_ID, and 20,000 crossings with single faults
+   test_cal_modes        latency decreases with every last digit (CR-1), a restart in
+                         a discard window, restarts at every offset of the slowest
+                         marker (CR-2), a restart at the largest skew (CR-8), a
+                         commit during a burst, a latency increase, identifier
+                         wrap, ENABLE cleared with frames in flight, and static
+                         writes while busy
+   test_cal_spy          recording and freeze, a freeze at every offset of a
+                         crossing, a freeze by FREEZE_MASK, injection of rows 0 to 15
+                         with INJECTED and the restart on exit, refused commands
+   test_cal_regs         reset values, every field, every PSLVERR row, the commit
+                         rules, STATUS timing, counters, ERR and ``irq``, LANE_ERR
+                         and NOT_READY
+   test_cal_reset        reset from a random state, a reset in mid-traffic and in
+                         mid-frame, short reset pulses, and an APB access and lane
+                         words in the first cycle after release
+   test_cal_apb          back-to-back reads and writes without wait states, refused
+                         writes, each test stopped by a watchdog of 4,000 cycles
+   test_cal_hunting      a commit of a new RESTART_ID that applies in the cycle a
+                         lane takes the marker of that identifier
+   test_cal_cover        et, ht, ex and ey saturated at both ends, and injection
+                         entered from idle
+   test_cal_points       an equal neighbour at each of the eight positions of both
+                         finders, four and five candidates of each kind, and every
+                         switch between the normal, spy and inject modes
+   test_cal_jets         deposits confined to one block at each of its four tower
+                         positions, in the middle of the core and on each core edge
+                         next to the halo, equal blocks side by side, diagonal and
+                         one above the other, jets two blocks apart that share
+                         towers, a saturated block beside a larger one, a halo
+                         neighbour maximum (CR-11), and 400 random crossings
+   test_cal_spy_window   spy command writes in the last cycle before each busy
+                         window of the input and output spy, in its first and last
+                         cycle, and in the first cycle after it
+   ====================  ==============================================================
 
 The unit benches are listed in the following table.
 
