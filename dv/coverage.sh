@@ -54,17 +54,23 @@ fi
 # code, so the suffix keeps it in sim.rc as make test does.
 keep_build=()
 cocotb_verilator() {
-  # Under make -j each run holds a job slot, the script's own while it is
-  # free or else a token of make's jobserver, and the Verilator build inside
-  # draws on the same jobserver instead of its own -j. A run waits for either
-  # of the two, because two scripts under -j2 would otherwise hold both slots
-  # while their runs wait for tokens.
-  local jobserver token='' slot own
+  # Under make -j each run holds a token of make's jobserver, and the
+  # Verilator build inside draws on the same jobserver instead of its own -j.
+  # The script itself only waits, so the first run from the main shell lends
+  # the script's job slot to the jobserver as one more token, and the script
+  # takes it back on exit. Otherwise two scripts under -j2 would hold both
+  # slots while their runs wait for tokens. The fifo is opened for each read
+  # or write alone, so that a wait ends if make has gone.
+  local jobserver token=''
   local -a build_args=()
   jobserver=$(sed -n 's/.*--jobserver-auth=fifo:\([^ ]*\).*/\1/p' <<< "${MAKEFLAGS:-}")
   if [[ -n $jobserver ]]; then
-    exec {slot}<> "$jobserver" {own}> "$out/obj/own_slot.lock"
-    until flock -n "$own" || read -r -t 1 -N 1 -u "$slot" token; do :; done
+    if [[ $BASHPID == "$$" && -z ${lent_fifo:-} ]]; then
+      lent_fifo=$jobserver
+      printf + > "$lent_fifo"
+      trap '[[ -p $lent_fifo ]] && read -r -N 1 _ < "$lent_fifo"' EXIT
+    fi
+    read -r -N 1 token < "$jobserver" || return 1
     build_args=(BUILD_ARGS=)
   fi
 
@@ -79,9 +85,8 @@ cocotb_verilator() {
     SIM_CMD_SUFFIX='; echo $$? > sim.rc' > "$1/sim.log" 2>&1
   local status=$?
 
-  if [[ -n $jobserver ]]; then
-    [[ -z $token ]] || printf '%s' "$token" >&"$slot"
-    exec {slot}>&- {own}>&-
+  if [[ -n $jobserver && -p $jobserver ]]; then
+    printf '%s' "$token" > "$jobserver"
   fi
   return $status
 }
