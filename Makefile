@@ -15,11 +15,15 @@ SEED       ?= 1
 ROOT       := $(CURDIR)
 PYPATH     := $(ROOT)/dv/model:$(ROOT)/dv/tb:$(ROOT)/dv/unit
 
+# cases of a cocotb module, for modules that run one case per job
+test_cases  = $(shell sed -n '/^@cocotb.test/{n;s/^async def \(test_[A-Za-z0-9_]*\).*/\1/p;}' $(1))
+
 .PHONY: all ci lint test elab formal coverage test-model test-unit test-top synth mutants clean
 
 all: ci
 
-ci: lint test elab formal mutants coverage cal-ci
+# The longest jobs come first, so that make -j starts them early.
+ci: test cal-test coverage cal-coverage mutants cal-mutants lint elab formal cal-ci
 
 # ============================================================================
 # Lint
@@ -52,11 +56,13 @@ $(BUILD)/sim/top.f: $(RTL_F) $(RTL_SRCS) $(MACROS) $(CHECKERS)
 
 UNIT_BENCHES := ident track gather counter
 TOP_TESTS    := $(basename $(notdir $(sort $(wildcard dv/tb/test_top_*.py))))
+TOP_SPLIT    := test_top_targets test_top_recovery test_top_review
+TOP_CASES    := $(foreach t,$(TOP_SPLIT),$(foreach c,$(call test_cases,dv/tb/$(t).py),$(BUILD)/top/$(t)/$(c)/results.xml))
+TOP_RESULTS  := $(TOP_CASES) $(foreach t,$(filter-out $(TOP_SPLIT),$(TOP_TESTS)),$(BUILD)/top/$(t)/results.xml)
 
 test: test-model test-unit test-top
 	$(PYTHON) dv/check_results.py \
-	  $(foreach u,$(UNIT_BENCHES),$(BUILD)/unit/$(u)/results.xml) \
-	  $(foreach t,$(TOP_TESTS),$(BUILD)/top/$(t)/results.xml)
+	  $(foreach u,$(UNIT_BENCHES),$(BUILD)/unit/$(u)/results.xml) $(TOP_RESULTS)
 
 test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
@@ -75,10 +81,15 @@ $(BUILD)/unit/gather/results.xml: dv/unit/gather/files.f $(RTL_SRCS) dv/unit/gat
 $(BUILD)/unit/counter/results.xml: dv/unit/counter/files.f $(RTL_SRCS) dv/unit/counter/*.py dv/unit/vmt_bench.py
 	$(call cocotb_run,$(BUILD)/unit/counter,dv/unit/counter/files.f,vmt_regs_counter,test_counter,$(ROOT)/dv/unit/counter:$(PYPATH),$(SEED))
 
-test-top: $(foreach t,$(TOP_TESTS),$(BUILD)/top/$(t)/results.xml)
+test-top: $(TOP_RESULTS)
 
 $(BUILD)/top/%/results.xml: dv/tb/%.py $(BUILD)/sim/top.f $(wildcard dv/tb/*.py) $(wildcard dv/model/*.py)
 	$(call cocotb_run,$(BUILD)/top/$*,$(BUILD)/sim/top.f,$(TOP),$*,$(PYPATH),$(SEED))
+
+# one case of a long module, in a folder named after the case
+$(TOP_CASES): export COCOTB_TEST_FILTER = [.]$(notdir $(@D))$$
+$(TOP_CASES): $(BUILD)/top/%/results.xml: $(BUILD)/sim/top.f $(wildcard dv/tb/*.py) $(wildcard dv/model/*.py)
+	$(call cocotb_run,$(BUILD)/top/$*,$(BUILD)/sim/top.f,$(TOP),$(notdir $(patsubst %/,%,$(dir $*))),$(PYPATH),$(SEED))
 
 clean:
 	rm -rf $(BUILD)
@@ -105,10 +116,17 @@ synth:
 # ============================================================================
 # Mutants
 # ============================================================================
-MUTANT_JOBS ?= 4
+# Every mutant is a job of its own, so that make's job slots bound the
+# simulations, and the report reads every outcome.
+MUTANT_IDS  := $(shell awk -F'\t' '/^M[0-9]/ {print $$1}' dv/mutants/mutants.tsv)
+MUTANT_DEPS := dv/mutants/run.py $(RTL_SRCS) $(MACROS) $(CHECKERS) \
+               $(wildcard dv/tb/*.py dv/unit/*.py dv/unit/*/*.py dv/model/*.py)
 
-mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS)
+mutants: $(foreach m,$(MUTANT_IDS),$(BUILD)/mutants/$(m).outcome)
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --report
+
+$(BUILD)/mutants/%.outcome: dv/mutants/mutants.tsv $(MUTANT_DEPS)
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --ids $*
 
 # ============================================================================
 # Formal proof of the decision ring at four slots
@@ -187,9 +205,12 @@ CAL_PYPATH   := $(ROOT)/dv/cal/model:$(ROOT)/dv/cal/tb
 CAL_KNOWN    := dv/cal/known_issues.txt
 CAL_UNITS    := $(sort $(notdir $(wildcard dv/cal/unit/*)))
 CAL_TESTS    := $(basename $(notdir $(sort $(wildcard dv/cal/tb/test_cal_*.py))))
-CAL_RESULTS  := $(foreach u,$(CAL_UNITS),$(BUILD)/cal/unit/$(u)/results.xml) \
-                $(BUILD)/cal/unit/sort_jet/results.xml \
-                $(foreach t,$(CAL_TESTS),$(BUILD)/cal/top/$(t)/results.xml)
+CAL_SPLIT    := test_cal_targets test_cal_recovery
+CAL_CASES    := $(foreach t,$(CAL_SPLIT),$(foreach c,$(call test_cases,dv/cal/tb/$(t).py),$(BUILD)/cal/top/$(t)/$(c)/results.xml))
+CAL_RESULTS  := $(CAL_CASES) \
+                $(foreach t,$(filter-out $(CAL_SPLIT),$(CAL_TESTS)),$(BUILD)/cal/top/$(t)/results.xml) \
+                $(foreach u,$(CAL_UNITS),$(BUILD)/cal/unit/$(u)/results.xml) \
+                $(BUILD)/cal/unit/sort_jet/results.xml
 
 .PHONY: cal-ci cal-lint cal-test cal-test-model cal-elab cal-formal cal-synth cal-mutants cal-coverage
 
@@ -232,24 +253,96 @@ $(BUILD)/cal/unit/sort_jet/results.xml: dv/cal/unit/sort/files_jet.f dv/cal/unit
 $(BUILD)/cal/top/%/results.xml: dv/cal/tb/%.py $(BUILD)/cal/sim/top.f $(wildcard dv/cal/tb/*.py) $(wildcard dv/cal/model/*.py)
 	$(call cocotb_run,$(BUILD)/cal/top/$*,$(BUILD)/cal/sim/top.f,$(CAL_TOP),$*,$(CAL_PYPATH),$(SEED))
 
+$(CAL_CASES): export COCOTB_TEST_FILTER = [.]$(notdir $(@D))$$
+$(CAL_CASES): $(BUILD)/cal/top/%/results.xml: $(BUILD)/cal/sim/top.f $(wildcard dv/cal/tb/*.py) $(wildcard dv/cal/model/*.py)
+	$(call cocotb_run,$(BUILD)/cal/top/$*,$(BUILD)/cal/sim/top.f,$(CAL_TOP),$(notdir $(patsubst %/,%,$(dir $*))),$(CAL_PYPATH),$(SEED))
+
 CAL_SYNTH_UNITS := u_align,u_grid,u_egamma,u_jet,u_eg_sort,u_jet_sort,u_sums,u_frame,u_regs,u_spy
 
 cal-coverage: $(BUILD)/cal/sim/top.f
-	BLOCK=cal dv/coverage.sh $(BUILD)/cal/sim/top.f
+	BLOCK=cal BUILD=$(BUILD) dv/coverage.sh $(BUILD)/cal/sim/top.f
 
-CAL_MUTANT_JOBS ?= 4
+CAL_MUTANT_IDS  := $(shell awk -F'\t' '/^C[0-9]/ {print $$1}' dv/cal/mutants/mutants.tsv)
+CAL_MUTANT_DEPS := dv/mutants/run.py $(CAL_RTL_SRCS) $(MACROS) $(CAL_CHECKERS) \
+                   $(wildcard dv/cal/tb/*.py dv/cal/unit/*/*.py dv/cal/model/*.py)
 
-cal-mutants:
-	$(PYTHON) dv/mutants/run.py --table dv/cal/mutants/mutants.tsv --jobs $(CAL_MUTANT_JOBS)
+cal-mutants: $(foreach m,$(CAL_MUTANT_IDS),$(BUILD)/cal/mutants/$(m).outcome)
+	$(PYTHON) dv/mutants/run.py --table dv/cal/mutants/mutants.tsv --build $(BUILD)/cal/mutants --report
+
+$(BUILD)/cal/mutants/%.outcome: dv/cal/mutants/mutants.tsv $(CAL_MUTANT_DEPS)
+	$(PYTHON) dv/mutants/run.py --table dv/cal/mutants/mutants.tsv --build $(BUILD)/cal/mutants --ids $*
 
 CAL_PROOFS := $(basename $(notdir $(sort $(wildcard formal/cal/mutants/*.sby))))
 
 cal-formal:
 	@mkdir -p $(BUILD)/cal/formal
 	sby -f --prefix $(BUILD)/cal/formal/vmt_cal_frame_fifo formal/cal/vmt_cal_frame_fifo.sby
+	sby -f --prefix $(BUILD)/cal/formal/vmt_cal_frame_queue formal/cal/vmt_cal_frame_queue.sby
+	sby -f --prefix $(BUILD)/cal/formal/vmt_cal_align formal/cal/vmt_cal_align.sby
 	for proof in $(CAL_PROOFS); do \
 	  sby -f --prefix $(BUILD)/cal/formal/$$proof formal/cal/mutants/$$proof.sby || exit 1; done
 
 cal-synth:
 	@mkdir -p $(BUILD)/cal/synth
 	$(call synth_run,$(CAL_TOP),$(CAL_RTL_F),syn/vmt_cal_top.sdc,$(BUILD)/cal/synth,$(SLOW_LIBS),$(PERIOD_PS),syn/cal_slack_waivers.txt,$(CAL_SYNTH_UNITS))
+
+# ============================================================================
+# Calorimeter layout and equivalence, unit by unit
+# ============================================================================
+CAL_PNR_UNITS            := regs spy frame sums eg_sort jet_sort egamma jet grid align
+CAL_PNR_TOP_eg_sort      := vmt_cal_sort
+CAL_PNR_TOP_jet_sort     := vmt_cal_sort
+CAL_PNR_PARTS_align      := cal_lane_fifo
+
+# the parameters of u_eg_sort and u_jet_sort in vmt_cal_top
+CAL_PNR_PARAMS_eg_sort   := INPUTS=32 KEY_W=10 POS_W=8 DATA_W=2
+CAL_PNR_PARAMS_jet_sort  := INPUTS=8 KEY_W=15 POS_W=6 DATA_W=1
+
+# Units with wide lane or window buses take a die of this side in um, with a
+# pin place on its edge for every port.
+CAL_PNR_DIE_align        := 360
+CAL_PNR_DIE_grid         := 230
+CAL_PNR_DIE_spy          := 270
+CAL_PNR_DIE_egamma       := 120
+CAL_PNR_DIE_jet          := 100
+
+cal_pnr_top = $(or $(CAL_PNR_TOP_$(1)),vmt_cal_$(1))
+
+.PHONY: cal-pnr $(addprefix cal-pnr-,$(CAL_PNR_UNITS)) $(addprefix cal-pnr-eq-,$(CAL_PNR_UNITS))
+
+cal-pnr:
+	@status=0; for unit in $(CAL_PNR_UNITS); do \
+	  $(MAKE) --no-print-directory cal-pnr-$$unit || status=1; done; \
+	$(PYTHON) tools/check_pnr.py $(BUILD)/cal/pnr $(CAL_PNR_UNITS) || status=1; exit $$status
+
+$(addprefix cal-pnr-,$(CAL_PNR_UNITS)): cal-pnr-%:
+	$(call pnr_layout,$*,$(CAL_PNR_PARAMS_$*),$(CAL_RTL_F),$(SLOW_LIBS),$(BUILD)/cal/pnr/$*,$(CAL_PNR_PARTS_$*),$(call cal_pnr_top,$*),syn/vmt_cal_top.sdc,$(CAL_PNR_DIE_$*))
+	$(call pnr_equivalence,$*,$(SLOW_LIBS),$(BUILD)/cal/pnr/$*,$(CAL_PNR_PARTS_$*),$(call cal_pnr_top,$*))
+
+$(addprefix cal-pnr-eq-,$(CAL_PNR_UNITS)): cal-pnr-eq-%:
+	$(call pnr_equivalence,$*,$(SLOW_LIBS),$(BUILD)/cal/pnr/$*,$(CAL_PNR_PARTS_$*),$(call cal_pnr_top,$*))
+
+# ============================================================================
+# Calorimeter gate-level simulation
+# ============================================================================
+CAL_GL_NETLIST := $(BUILD)/cal/synth/$(CAL_TOP).v
+CAL_GL_PYPATH  := $(ROOT)/dv/cal/gl:$(CAL_PYPATH)
+
+.PHONY: cal-gl cal-gl-top cal-gl-reset
+
+cal-gl: cal-gl-top cal-gl-reset
+
+$(CAL_GL_NETLIST): $(CAL_RTL_SRCS)
+	@echo "$@ is missing or older than the RTL: run make cal-synth first"; exit 1
+
+$(BUILD)/cal/gl/netlist.f: $(CAL_GL_NETLIST) $(MACROS)
+	@mkdir -p $(dir $@)
+	printf '%s\n' $(GL_CELLS) $(CAL_GL_NETLIST) $(MACROS) > $@
+
+cal-gl-top: $(BUILD)/cal/gl/netlist.f
+	$(call gl_cocotb_run,$(BUILD)/cal/gl/top,$(BUILD)/cal/gl/netlist.f,$(CAL_TOP),test_cal_gl_top,$(CAL_GL_PYPATH),$(SEED))
+	$(PYTHON) dv/check_results.py --known $(CAL_KNOWN) $(BUILD)/cal/gl/top/results.xml
+
+cal-gl-reset: $(BUILD)/cal/gl/netlist.f dv/cal/gl/vmt_cal_gl_reset_tb.sv
+	$(call gl_sim_run,$(BUILD)/cal/gl/reset,$(BUILD)/cal/gl/netlist.f,dv/cal/gl/vmt_cal_gl_reset_tb.sv,vmt_cal_gl_reset_tb)
+	@grep "^reset check:" $(BUILD)/cal/gl/reset/sim.log
