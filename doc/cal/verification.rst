@@ -77,7 +77,10 @@ missing-energy coefficients of a φ position.
 
 The top-level tests are listed in the following table. Each module runs as
 one simulation in ``make cal-test`` with a fixed seed, from a random initial
-state of every flop.
+state of every flop, except test_cal_targets and test_cal_recovery, whose
+cases run as simulations of their own so that they run side by side. Every
+test is stopped by a cycle watchdog sized from the crossings it asks for, so
+a hang ends as a failure.
 
 .. table:: Top-level tests
 
