@@ -509,6 +509,14 @@ assertion makes it non-zero without failing the cocotb test, so
 ``dv/check_results.py`` reads both the results file and the exit status. The
 target runs take ``VMT_XINGS`` crossings, 20,000 by default.
 
+The cases of test_top_targets, test_top_recovery and test_top_review run as
+simulations of their own, so that ``make -j`` runs them side by side. Every
+test is stopped by a cycle watchdog sized from the crossings it asks for, so
+a hang ends as a failure and never as a wall-clock time-out. ``make mutants``
+runs every deliberate test bug as a job of its own, on a copy of the
+repository, against the one test case named in its row of
+``dv/mutants/mutants.tsv``.
+
 8 Coverage
 ==========
 
