@@ -349,6 +349,11 @@ one cycle later. The head register is free again from the cycle after its
 frame starts, and the next frame starts six cycles later at the earliest, so
 the delay cannot make a frame late.
 
+The start of the head frame is taken from a flop. In each cycle the release
+that the head register will hold in the next cycle (the RAM read data in the
+cycle after a read) is compared with the stamp plus two, so the stamp
+increment and the compare stay off the head read and level logic.
+
 The register file copies the shadow into the standby bank as soon as a commit
 is pending and the bank is empty. The bank fields therefore leave flops and
 already hold the new values in the pop cycle that takes the commit. An APB
