@@ -62,7 +62,8 @@ It runs `lint` (Verilator -Wall, slang and Verible on the shipped RTL),
 `test` (unit and top-level cocotb tests on the simulator), `elab` (structural
 checks for latches, loops, undriven and multiply driven nets), `formal`
 (SymbiYosys proofs), `mutants` (the deliberate test bugs of `dv/mutants/`,
-each applied to a copy of the RTL) and `coverage` (line and branch coverage
+each applied to a copy of the RTL and run as a job of its own against the one
+test case that kills it) and `coverage` (line and branch coverage
 with the same testbenches under Verilator) for the muon processor, and
 `cal-ci` for the calorimeter trigger (section below). The release checks run
 outside CI:
@@ -109,7 +110,7 @@ below (`make pnr`).
 | vmt_ident | full size | 185,988 |
 | vmt_dispatch | full size | 69,603 |
 | vmt_gather | full size | 58,942 |
-| vmt_track_pool | ENGINES = 2 | 27,374 |
+| vmt_track_pool | ENGINES = 2 | 28,269 |
 | vmt_decision | full size | 25,905 |
 | vmt_regs | full size | 4,023 |
 | vmt_spy | full size | 11,658 |
@@ -150,7 +151,7 @@ targets are the requirements' figures.
 | Synthesized netlist against the model, 50 random crossings from unknown state | pass | pass, 64 words, 6,752 cycles | `make gl-top` |
 | Control outputs known after reset from unknown state, 2,000 cycles | all known | all known, 6 APB transfers | `make gl-reset` |
 | Decision ring and abort path at four slots | proved | proved unbounded (k-induction) | `make formal` |
-| Line coverage of rtl/ under Verilator, same testbenches | 90 % | 98.8 % (494 of 500), no exclusions | `make coverage` |
+| Line coverage of rtl/ under Verilator, same testbenches | 90 % | 98.8 % (495 of 501), no exclusions | `make coverage` |
 | Branch coverage of rtl/ under Verilator, same testbenches | 90 % | 99.2 % (647 of 652), no exclusions | `make coverage` |
 | Mutants killed of 30 | 30, at most two waived | 28 killed, 2 waived (M19 and M33, each proved equivalent) | `make mutants`, `make formal` |
 
@@ -164,15 +165,17 @@ asynchronous reset pin. Every net is routed in every unit.
 | vmt_regs | full size | 5,012 | 793 | +1,356.3 | +1,603.4 | +30.4 | +19.5 | +1,895.3 | +2,072.3 | +41.1 | +60.4 | 0 | proved |
 | vmt_spy | full size | 20,903 | 8,819 | +1,053.9 | +1,201.9 | +25.8 | +15.4 | +1,360.4 | +1,770.1 | +45.8 | +72.6 | 0 | proved |
 | vmt_decision | full size | 29,213 | 4,441 | +1,039.7 | +1,423.3 | +27.1 | +14.7 | +1,513.8 | +1,851.0 | +88.1 | +91.7 | 0 | proved |
-| vmt_track_pool | ENGINES = 2 | 30,290 | 6,856 | +1,169.8 | +1,516.5 | +23.2 | +1.2 | +1,981.4 | +2,093.7 | +35.6 | +62.0 | 0 | proved |
+| vmt_track_pool | ENGINES = 2 | 31,278 | 6,987 | +1,180.7 | +1,513.2 | +24.2 | +3.0 | +1,862.8 | +2,036.8 | +47.5 | +66.4 | 0 | proved |
 | vmt_gather | full size | 67,738 | 9,599 | +806.1 | +1,079.5 | +27.8 | +13.9 | +1,459.0 | +1,811.5 | +46.2 | +75.3 | 0 | proved |
 | vmt_align | full size, proved in parts | 121,980 | 14,714 | +542.1 | +933.5 | +30.3 | +3.3 | +1,444.2 | +1,787.3 | +67.2 | +92.9 | 0 | proved in parts |
 | vmt_dispatch | full size | 77,469 | 14,939 | +1,162.2 | +1,477.5 | +18.1 | +16.0 | +1,442.5 | +1,821.9 | +83.9 | +83.3 | 0 | proved |
 | vmt_ident | full size | 220,108 | 30,206 | +1,217.6 | +1,420.5 | +16.8 | +11.2 | +1,382.3 | +1,737.1 | +126.8 | +140.9 | 0 | proved |
 
-Cells are counted after layout, without fill and tap cells. Every unit except
-vmt_track_pool was laid out from the RTL of this release. The vmt_track_pool
-layout predates the four copies of the M2 edge scale in each engine. The
+Cells are counted after layout, without fill and tap cells. Every unit was
+laid out from the RTL of this release. A second hold repair with a larger
+buffer budget was added to the flow after the layouts of the other six units,
+so only vmt_regs (same figures as before) and vmt_track_pool were laid out
+with it. The
 alignment unit holds more cells and area than its flat layout (98,554 cells,
 12,892 um2, `make pnr-align` without parts), because every copy of its lane
 FIFO takes the buffers and sizes that the worst copy needs.
@@ -218,8 +221,9 @@ RAM wrapper with the muon processor.
   moves two rows per phase, over eight phases of the crossing.
 - e/γ finder over 256 anchors: 2 by 2 clusters, local maximum with the raster
   tie rule, seed, H/E and 4 by 4 isolation, with ECAL saturation.
-- Jet finder over 64 positions: 3 by 3 block sums, local maximum and seed,
-  with saturation.
+- Jet finder over 64 positions, seeded on the local maximum of the 2 by 2
+  tower blocks with the raster tie rule, with the 6 by 6 jet sum as its ET
+  and saturation.
 - Top four of each kind by ET and the full candidate counts.
 - Total ET, HT and the missing energy components from 32 programmable
   coefficients on shared multipliers, each saturating with SUM_OVF.
@@ -243,12 +247,16 @@ RAM wrapper with the muon processor.
 ### Building and testing
 
 `make cal-ci` runs `cal-lint` (Verilator -Wall, slang and Verible),
-`cal-test` (the model's self-tests, four unit benches and the top-level
+`cal-test` (the model's self-tests, five unit benches and the top-level
 cocotb tests), `cal-elab` (structural checks), `cal-formal` (SymbiYosys
-proofs of the frame FIFO and the equivalence proofs of the surviving test
-bugs), `cal-mutants` (the deliberate test bugs of dv/cal/mutants/) and
-`cal-coverage` (line and branch coverage under Verilator). `make cal-synth`
-synthesizes the block at the slow corner outside CI.
+proofs of the frame FIFO, the frame queue's release and the alignment unit's
+release rule, and the equivalence proofs of the surviving test bugs),
+`cal-mutants` (the deliberate test bugs of dv/cal/mutants/, each on a copy of
+the RTL against the one test case named in its row) and `cal-coverage` (line,
+branch and functional coverage under Verilator, from a random start state).
+The release checks run outside CI: `make cal-synth` synthesizes the block at
+the slow corner, `make cal-gl-top` and `make cal-gl-reset` simulate the
+synthesized netlist, and `make cal-pnr` lays out and proves every unit.
 
 ### Measured results
 
@@ -260,28 +268,76 @@ targets are those of the block's specification.
 | Spread of the first-beat latency over 20,000 random crossings, L = 64 | 0 cycles | 0 cycles, 20,001 frames | `make cal-test` (test_cal_targets test_targets_l64) |
 | Spread of the first-beat latency over 20,000 random crossings, L = 200 | 0 cycles | 0 cycles, 20,001 frames | `make cal-test` (test_cal_targets test_targets_l200) |
 | Frames equal to the model bit for bit, one crossing every ten cycles, at each latency | every frame, none missing outside a declared gap | 20,001 of 20,001 at each latency, none missing, with 203 and 196 crossings of towers at 255 and 604 and 592 crossings with no energy | `make cal-test` (test_cal_targets) |
-| Pipeline depth D from the pop to the frame queue | at most 40 cycles | 24 cycles, the same for 505 crossings | `make cal-test` (test_cal_depth) |
+| Pipeline depth D from the pop to the frame queue | at most 40 cycles | 25 cycles, the same for 505 crossings | `make cal-test` (test_cal_depth) |
 | Flag faults reported in their own crossing's frame, 20,000 crossings with single faults at 70 cycles of skew | all | 34 of 34 | `make cal-test` (test_cal_recovery test_target_recovery) |
 | Crossings lost per recovery in the same run | at most 128 | at most 127 (mean 64.6) | `make cal-test` (same test) |
-| Worst slack at 2,500 ps, slow corner, ideal clock, before repair, and total negative slack | not negative | +17.4 ps (sums accumulation), every unit positive, 0 ps total negative slack over 121,959 endpoints | `make cal-synth` |
-| Slack at 2,500 ps, slow corner, layout estimate after repair | not negative | +2 ps | `make cal-synth` |
-| Cells, registers, area | | 389,395 cells, 109,467 registers, 76,341 um2 | `make cal-synth` |
-| Line coverage of rtl/cal/ under Verilator, same testbenches | 90 % | 99.1 % (349 of 352), no exclusions | `make cal-coverage` |
-| Branch coverage of rtl/cal/ under Verilator, same testbenches | 90 % | 100 % (398 of 398), no exclusions | `make cal-coverage` |
+| Jets from deposits confined to one tower block, equal blocks, shared towers, saturated and halo neighbours (CR-11) | every case as the model and the datasheet rule | 5 of 5 tests, 48 directed cases and 400 random crossings | `make cal-test` (test_cal_jets) |
+| Spy command writes at the edges of every busy window | PSLVERR and effect as the model | 45 of 45 commands in 5 tests | `make cal-test` (test_cal_spy_window) |
+| Worst slack at 2,500 ps, slow corner, ideal clock, before repair, and total negative slack | not negative | +253.3 ps (jet sorter output), every unit at +253 ps or more, 0 ps total negative slack over 122,507 endpoints | `make cal-synth` |
+| Slack at 2,500 ps, slow corner, layout estimate after repair | not negative | +23 ps | `make cal-synth` |
+| Cells, registers, area | | 371,279 cells, 108,722 registers, 74,734 um2 | `make cal-synth` |
+| Synthesized netlist against the model, 50 random crossings from unknown state | pass | pass, 58 frames, 1,040 cycles | `make cal-gl-top` |
+| Control outputs known after reset from unknown state, 2,000 cycles | all known | all known, 10 APB transfers | `make cal-gl-reset` |
+| Line coverage of rtl/cal/ under Verilator, same testbenches, random start state | 90 % | 99.2 % (378 of 381), no exclusions | `make cal-coverage` |
+| Branch coverage of rtl/cal/ under Verilator, same testbenches, random start state | 90 % | 100 % (422 of 422), no exclusions | `make cal-coverage` |
+| Functional cover points of the test plan | every point hit | 59 of 59 hit | `make cal-coverage` |
+| Event counter at 8 bits run to saturation and held, clear against an event | pass | pass, 3 tests | `make cal-test` (regs_counter bench) |
 | Frame FIFO order, nothing lost or duplicated, at depths 2, 3 and 4 | proved | proved unbounded (k-induction) | `make cal-formal` |
-| Mutants of 30 | 30, at most two waived | 26 killed, 4 proved equivalent (C02, C26, C28, C31), none waived without proof | `make cal-mutants`, `make cal-formal` |
+| Frame queue release: every frame starts exactly at its release, in write order, none lost or started twice, at depth 2 with a 4-bit stamp and depth 4 with a 5-bit stamp | proved | proved unbounded (k-induction) | `make cal-formal` |
+| Alignment release rule: no two kept releases less than six cycles apart, full size | proved | proved unbounded (k-induction) | `make cal-formal` |
+| Mutants of 30 | 30, at most two waived | 26 killed, 4 proved equivalent (C02, C26, C31, C33), none waived without proof | `make cal-mutants`, `make cal-formal` |
 
 The three uncovered line points are the body of a constant function of the
 alignment unit (core_lane_mask), which runs only at elaboration.
+
+### Layout
+
+`make cal-pnr` lays out the block unit by unit from the same configuration
+as the muon processor (syn/config.mk), with the block's constraints
+(syn/vmt_cal_top.sdc) and the reset release timed as in syn/vmt_reset.sdc.
+Each unit is synthesized alone, placed and routed at 2,500 ps, timed at the
+slow (WC) and fast (BC) corner, and its routed netlist is proved equal to its
+RTL from reset. The alignment, grid and spy units are past 40,000 cells and
+have no parameter that reduces them, so they are laid out at full size, and
+the alignment unit is laid out and proved in parts as the muon processor's
+is, with its lane FIFO (vmt_cal_lane_fifo) kept as one module. The two
+sorters are laid out with the parameters of their instances. The units whose
+ports outnumber the pin places at 45 % utilization take a square die of the
+side given in the table, with pins on every track of M4 to M7.
+
+The layout of each unit is given below (`make cal-pnr`). Every slack is taken
+after routing, in ps, and every net is routed in every unit that finished.
+
+| Unit | Parameters | Cells after synthesis | Cells | Area (um2) | Setup WC | Setup BC | Hold WC | Hold BC | Recovery WC | Recovery BC | Removal WC | Removal BC | Router DRC | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| vmt_cal_regs | full size | 8,384 | 10,898 | 1,599 | +1,030.4 | +1,218.1 | +27.6 | +18.2 | +1,858.3 | +2,054.6 | +68.0 | +71.7 | 0 | proved |
+| vmt_cal_spy | full size, die 270 um | 45,891 | 215,775 | 37,028 | +599.3 | +936.3 | +40.4 | +9.0 | +1,413.6 | +1,726.4 | +104.5 | +137.3 | 0 | proved |
+| vmt_cal_frame | full size | 4,741 | 6,584 | 4,105 | +1,533.6 | +1,677.6 | +21.6 | +13.6 | +1,774.7 | +2,014.1 | +65.4 | +64.6 | 0 | proved |
+| vmt_cal_sums | full size | 5,909 | 7,728 | 1,114 | +958.4 | +1,494.3 | +25.8 | +9.1 | +2,002.2 | +2,124.3 | +49.9 | +60.4 | 0 | proved |
+| vmt_cal_sort (e/γ) | INPUTS = 32, KEY_W = 10, POS_W = 8, DATA_W = 2 | 15,638 | 16,997 | 2,216 | +1,043.5 | +1,449.5 | +14.4 | +9.0 | +2,030.6 | +2,131.0 | +31.4 | +52.8 | 0 | proved |
+| vmt_cal_sort (jets) | INPUTS = 8, KEY_W = 15, POS_W = 6, DATA_W = 1 | 6,342 | 6,921 | 945 | +1,058.8 | +1,461.6 | +19.6 | +8.3 | +2,092.8 | +2,166.7 | +63.3 | +66.3 | 0 | proved |
+| vmt_cal_egamma | full size, die 120 um | 22,913 | 28,483 | 3,985 | +1,114.9 | +1,454.8 | +31.6 | +10.4 | +1,735.7 | +1,964.2 | +59.8 | +79.6 | 0 | proved |
+| vmt_cal_jet | full size, die 100 um | 5,204 | 6,881 | 881 | +1,132.2 | +1,500.6 | +32.3 | +9.1 | +2,105.3 | +2,163.6 | +49.9 | +62.7 | 0 | proved |
+| vmt_cal_grid | full size, die 230 um | 76,309 | 208,698 | 21,512 | +1,174.4 | +1,451.6 | +55.3 | +12.4 | +1,462.2 | +1,773.7 | +73.9 | +99.1 | 0 | proved |
+| vmt_cal_align | full size, die 360 um, in parts | 274,889 | not routed | – | – | – | – | – | – | – | – | – | – | not run |
+
+Cells are counted after layout, without fill and tap cells. The grid and spy
+layouts hold far more cells than their synthesis, because the hold repair adds
+buffers on their port paths (known issues).
+
+### Release
+
+The block is not declared at release 1.0, because `make cal-pnr` fails on
+the alignment unit (known issues). Every other release check above passes.
 
 ### Known issues
 
 | Issue | Reason |
 |---|---|
-| A deposit confined to about one tower block can give no jet | the jet rule of the plan takes the local maximum of the 6 by 6 jet sums and then seeds on the central block. Equal jet sums around a small deposit leave the maximum on the top-left position, whose block is empty, and a small deposit elsewhere can move a unique maximum onto an empty block too. The rule is implemented as specified, and a fix (seeding on the local maximum of the block sums) needs a revised plan and its review (review finding CR-11) |
-| Spy window requests are taken in the APB setup cycle | the register file passes a spy window access to the spy unit in its setup cycle, one cycle before the access cycle of section 1.1 of the datasheet, so a command's busy check and its effect come one cycle early. The model leaves the cycles around the busy windows open, so no test sees it |
-| The synthesis margins are thin | the worst slack before repair and the layout estimate are within a few tens of picoseconds of zero, on the sums unit's accumulation and the e/γ finder's H/E product, and they moved by up to 100 ps between runs of unchanged logic |
-| The block is not laid out and has no gate-level run | `make pnr`, `make gl-top` and `make gl-reset` cover the muon processor only |
-| The test plan has no functional cover points | only line and branch coverage is measured |
-| The coverage run starts every flop from all ones | under Verilator a clock that starts low makes the bound checkers sample the random state at time 0, before any reset. The random start state is tested on the simulator of `make cal-test` (test_cal_reset) |
-| The 32-bit counters are not run to saturation | about 4.3 × 10⁹ events are needed at the top level, and the counters have no unit bench |
+| The alignment unit's layout misses hold, so `make cal-pnr` fails and the unit has no routed figures or proof | the virtual port clock takes one latency for both corners (232 ps at the fast and about 545 ps at the slow corner after the clock tree), so the port paths of the unit's deep clock tree fail hold at one corner. The best of two attempts at die 360 um was −275 ps of hold after the clock tree with 83,366 failing endpoints, and the second attempt, with a second hold repair, stalled at about −190 ps on align_xing[22] with the rows 68 % full. Routing and the proof were not reached. A timing mode of its own per corner for the port clock is the likely fix |
+| The grid and spy layouts are inflated by hold buffers | the same port clock latency leaves their port paths short at the fast corner, and the repair grows the grid from 76,309 to 208,698 cells and the spy from 45,891 to 215,775 cells. Both meet every slack |
+| The layout estimate after repair is thin | `make cal-synth` gives +253.3 ps before repair but +23 ps after repair, and single endpoints moved by up to about 500 ps between runs of unchanged logic |
+| APB replies to spy window accesses are combinational from the bus | a spy access, its busy check and its effect are taken in the access cycle without a wait state, so pready, pslverr and prdata of that access follow psel and penable in the same cycle. The paths are timed within the port delays of the constraints |
+| The grid flops load in every cycle without a shift | this keeps the late pop decision off the select of 14,976 flops at 400 MHz, at the cost of more flop activity between crossings |
+| Some busy window edges are probed only near the edge | a freeze set or cleared by a CTRL write can be probed two cycles from its access cycle only, because the cycles next to it are the setup cycles of APB transfers, and the first cycle of the row write, injection read and recorded frame windows always lies inside a spy or injection window |
+| CI on a 2-core machine is estimated near its limit | .ci/run took 42 minutes on this 8-core machine while a layout shared it. From the single-job times, about 260 job-minutes in all, a 2-core machine is estimated at about 130 minutes, above the 120-minute limit |
