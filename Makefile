@@ -346,3 +346,66 @@ cal-gl-top: $(BUILD)/cal/gl/netlist.f
 cal-gl-reset: $(BUILD)/cal/gl/netlist.f dv/cal/gl/vmt_cal_gl_reset_tb.sv
 	$(call gl_sim_run,$(BUILD)/cal/gl/reset,$(BUILD)/cal/gl/netlist.f,dv/cal/gl/vmt_cal_gl_reset_tb.sv,vmt_cal_gl_reset_tb)
 	@grep "^reset check:" $(BUILD)/cal/gl/reset/sim.log
+
+# ============================================================================
+# Pixel readout
+# ============================================================================
+PIX_TOP      := vmt_pix_top
+PIX_RTL_F    := rtl/pix/vmt_pix_top.f
+PIX_RTL_SRCS := $(shell cat $(PIX_RTL_F))
+PIX_CHECKERS := $(sort $(wildcard dv/checkers/vmt_pix_*.sv))
+PIX_PYPATH   := $(ROOT)/dv/pix/model:$(ROOT)/dv/pix/tb
+PIX_KNOWN    := dv/pix/known_issues.txt
+PIX_UNITS    := $(sort $(notdir $(wildcard dv/pix/unit/*)))
+PIX_TESTS    := $(basename $(notdir $(sort $(wildcard dv/pix/tb/test_pix_*.py))))
+PIX_SPLIT    := $(basename $(notdir $(sort $(wildcard dv/pix/tb/test_pix_targets*.py))))
+PIX_CASES    := $(foreach t,$(PIX_SPLIT),$(foreach c,$(call test_cases,dv/pix/tb/$(t).py),$(BUILD)/pix/top/$(t)/$(c)/results.xml))
+PIX_RESULTS  := $(PIX_CASES) \
+                $(foreach t,$(filter-out $(PIX_SPLIT),$(PIX_TESTS)),$(BUILD)/pix/top/$(t)/results.xml) \
+                $(foreach u,$(PIX_UNITS),$(BUILD)/pix/unit/$(u)/results.xml)
+
+.PHONY: pix-ci pix-lint pix-test pix-test-model pix-elab pix-synth
+
+pix-ci: pix-lint pix-test pix-elab
+
+pix-lint: $(BUILD)/pix/lint/done
+
+$(BUILD)/pix/lint/done: $(PIX_RTL_SRCS) $(MACROS) $(PIX_CHECKERS)
+	@mkdir -p $(dir $@)
+	for f in $(filter rtl/pix/%,$(PIX_RTL_SRCS)) $(PIX_CHECKERS); do \
+	  verible-verilog-format --verify $$f || exit 1; done
+	verilator --lint-only -Wall --top-module $(PIX_TOP) $(PIX_RTL_SRCS) $(MACROS)
+	slang --quiet --top $(PIX_TOP) $(PIX_RTL_SRCS) $(MACROS)
+	verilator --lint-only -Wall --top-module $(PIX_TOP) $(PIX_RTL_SRCS) $(MACROS) $(PIX_CHECKERS)
+	slang --quiet --top $(PIX_TOP) $(PIX_RTL_SRCS) $(MACROS) $(PIX_CHECKERS)
+	@touch $@
+
+pix-elab:
+	$(call gatesyn_elab,$(PIX_TOP),$(PIX_RTL_F),$(MACROS))
+
+pix-test-model:
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/pix/model
+
+pix-test: pix-test-model $(PIX_RESULTS)
+	$(PYTHON) dv/check_results.py --known $(PIX_KNOWN) $(PIX_RESULTS)
+
+$(BUILD)/pix/sim/top.f: $(PIX_RTL_F) $(PIX_RTL_SRCS) $(MACROS) $(PIX_CHECKERS)
+	@mkdir -p $(dir $@)
+	cat $(PIX_RTL_F) > $@
+	for f in $(MACROS) $(PIX_CHECKERS); do echo $$f >> $@; done
+
+$(BUILD)/pix/unit/%/results.xml: dv/pix/unit/%/files.f $$(wildcard dv/pix/unit/$$*/*.py) $(PIX_RTL_SRCS) $(PIX_CHECKERS)
+	$(call cocotb_run,$(BUILD)/pix/unit/$*,dv/pix/unit/$*/files.f,vmt_pix_$*,test_$*,$(ROOT)/dv/pix/unit/$*:$(PIX_PYPATH),$(SEED))
+
+$(BUILD)/pix/top/%/results.xml: dv/pix/tb/%.py $(BUILD)/pix/sim/top.f $(wildcard dv/pix/tb/*.py) $(wildcard dv/pix/model/*.py)
+	$(call cocotb_run,$(BUILD)/pix/top/$*,$(BUILD)/pix/sim/top.f,$(PIX_TOP),$*,$(PIX_PYPATH),$(SEED))
+
+$(PIX_CASES): export COCOTB_TEST_FILTER = [.]$(notdir $(@D))$$
+$(PIX_CASES): $(BUILD)/pix/top/%/results.xml: $(BUILD)/pix/sim/top.f $(wildcard dv/pix/tb/*.py) $(wildcard dv/pix/model/*.py)
+	$(call cocotb_run,$(BUILD)/pix/top/$*,$(BUILD)/pix/sim/top.f,$(PIX_TOP),$(notdir $(patsubst %/,%,$(dir $*))),$(PIX_PYPATH),$(SEED))
+
+PIX_SYNTH_UNITS := u_regs,u_bx,u_trigger,u_builder,g_column[0].u_column
+
+pix-synth:
+	@mkdir -p $(BUILD)/pix/synth
+	$(call synth_run,$(PIX_TOP),$(PIX_RTL_F),syn/vmt_pix_top.sdc,$(BUILD)/pix/synth,$(SLOW_LIBS),$(PERIOD_PS),syn/pix_slack_waivers.txt,$(PIX_SYNTH_UNITS))
