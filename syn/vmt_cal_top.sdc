@@ -14,19 +14,31 @@ create_clock -name clk_virtual -period 2500
 set_clock_uncertainty -setup 50 [get_clocks {clk clk_virtual}]
 set_clock_uncertainty -hold  20 [get_clocks {clk clk_virtual}]
 
-# Port delays are given against the clock of the neighbouring registers. The
-# router aligns this virtual clock with the tree of the unit, because at the
-# top those registers hang on the same tree.
+# The virtual clock is kept for the reset release of syn/vmt_reset.sdc, which
+# the layout flow shares with the muon processor.
 
 # ----------------------------------------------------------------------------
 # Ports
 # ----------------------------------------------------------------------------
+# In a unit layout the port delays count from the clock as it arrives at one
+# register of the unit, so that they follow the propagated tree at each corner
+# apart. A virtual clock takes one latency for both corners, which left the
+# port paths of a deep tree short at one corner and long at the other.
 set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_n]]
+set registers   [all_registers -edge_triggered -cells]
+set port_timing [list -clock clk]
 
-set_input_delay  -max 500 -clock clk_virtual $data_inputs
-set_input_delay  -min 50  -clock clk_virtual $data_inputs
-set_output_delay -max 500 -clock clk_virtual [all_outputs]
-set_output_delay -min 50  -clock clk_virtual [all_outputs]
+# Before mapping the registers have no library cell and the clock is ideal,
+# so the clock itself serves as the reference.
+if {[llength $registers] > 0 && [llength [get_lib_cells -quiet -of_objects [lindex $registers 0]]] > 0} {
+  set reference_register [lindex $registers 0]
+  lappend port_timing -reference_pin [get_pins -of_objects $reference_register -filter "direction == input && is_clock"]
+}
+
+set_input_delay  -max 500 {*}$port_timing $data_inputs
+set_input_delay  -min 50  {*}$port_timing $data_inputs
+set_output_delay -max 500 {*}$port_timing [all_outputs]
+set_output_delay -min 50  {*}$port_timing [all_outputs]
 
 # ----------------------------------------------------------------------------
 # Exceptions
