@@ -292,5 +292,13 @@ package vmt_pix_pkg;
     logic                        strobe_err;
   } pix_events_t;
 
+  // ==========================================================================
+  // Crossing timing unit
+  // ==========================================================================
+  // cycles from a sampled bx_strobe to its trigger request and to its entry
+  // on the broadcast
+  localparam int unsigned PIX_BX_REQ_STAGES = 3;
+  localparam int unsigned PIX_BX_BCAST_STAGES = 5;
+
 endpackage
 /* verilator lint_on UNUSEDPARAM */
