@@ -3,6 +3,12 @@
 // Sixteen regions, tag counts and region-ordered grants
 // ============================================================================
 
+// column_core_sample is [row in core][column in core]. A strobe or mask
+// command on column_core_bcast reaches the regions one cycle later. The
+// counts of that strobe leave on core_column_count three cycles after it
+// arrived, and a mask read returns on core_column_mask two cycles after it
+// arrived. core_column_head is a queue head taken by column_core_pop in the
+// cycle both are high.
 module vmt_pix_core
   import vmt_pix_pkg::*;
 #(
@@ -20,5 +26,372 @@ module vmt_pix_core
     input  logic                                                               column_core_pop,
     output pix_mask_rd_t                                                       core_column_mask
 );
+
+  localparam int unsigned REGIONS = PIX_CORE_REGIONS;
+  localparam int unsigned SIDE = PIX_CORE_SIDE;
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned QUEUE_LEVEL_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned MASK_BIT_W = $clog2(PIX_APB_DATA_W);
+
+  localparam logic [PIX_CORE_COUNT_W-1:0] COUNT_ONE = PIX_CORE_COUNT_W'(1);
+  localparam logic [QUEUE_LEVEL_W-1:0] QUEUE_FULL = QUEUE_LEVEL_W'(QUEUE_DEPTH);
+
+  typedef struct packed {
+    logic        last;
+    pix_record_t record;
+  } entry_t;
+
+  // pixel p of region k as a mask word and bit
+  function automatic int unsigned pixel_number(int unsigned k, int unsigned p);
+    int unsigned row;
+    int unsigned col;
+    row = PIX_CORE_PIXEL_SIDE * CORE_ROW + PIX_REGION_SIDE * (k / SIDE) + p / PIX_REGION_SIDE;
+    col = PIX_CORE_PIXEL_SIDE * COLUMN + PIX_REGION_SIDE * (k % SIDE) + p % PIX_REGION_SIDE;
+    return PIX_COLS * row + col;
+  endfunction
+
+  // ==========================================================================
+  // Broadcast and sample stage
+  // ==========================================================================
+  pix_bcast_t                                                    bcast_q;
+  pix_bcast_t                                                    region_bcast;
+  logic                                                          strobe_q;
+  logic                                                          mask_write_q;
+  logic                                                          mask_read_q;
+  logic       [PIX_CORE_PIXEL_SIDE-1:0][PIX_CORE_PIXEL_SIDE-1:0] sample_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      strobe_q     <= 1'b0;
+      mask_write_q <= 1'b0;
+      mask_read_q  <= 1'b0;
+    end else begin
+      strobe_q     <= column_core_bcast.strobe.strobe;
+      mask_write_q <= column_core_bcast.mask.write;
+      mask_read_q  <= column_core_bcast.mask.read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bcast_q  <= column_core_bcast;
+    sample_q <= column_core_sample;
+  end
+
+  always_comb begin
+    region_bcast               = bcast_q;
+    region_bcast.strobe.strobe = strobe_q;
+    region_bcast.mask.write    = mask_write_q;
+    region_bcast.mask.read     = mask_read_q;
+  end
+
+  // ==========================================================================
+  // Regions
+  // ==========================================================================
+  logic                                               read_valid;
+  logic        [PIX_TAG_W-1:0]                        read_tag;
+  logic        [  REGIONS-1:0]                        grant_q;
+  logic        [  REGIONS-1:0]                        region_req;
+  pix_record_t [  REGIONS-1:0]                        region_record;
+  logic        [  REGIONS-1:0]                        region_triggered;
+  logic        [  REGIONS-1:0]                        region_lost;
+  logic        [  REGIONS-1:0]                        region_busy;
+  logic        [  REGIONS-1:0][PIX_REGION_PIXELS-1:0] region_enable;
+  logic        [  REGIONS-1:0][PIX_REGION_PIXELS-1:0] region_inject;
+
+  for (genvar k = 0; k < REGIONS; k++) begin : g_region
+    logic [PIX_REGION_PIXELS-1:0] sample;
+
+    for (genvar p = 0; p < PIX_REGION_PIXELS; p++) begin : g_pixel
+      assign sample[p] = sample_q[PIX_REGION_SIDE*(k/SIDE)+p/PIX_REGION_SIDE]
+          [PIX_REGION_SIDE*(k%SIDE)+p%PIX_REGION_SIDE];
+    end
+
+    vmt_pix_region #(
+        .REGION_COL(SIDE * COLUMN + k % SIDE),
+        .REGION_ROW(SIDE * CORE_ROW + k / SIDE)
+    ) u_region (
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .core_region_sample     (sample),
+        .core_region_bcast      (region_bcast),
+        .core_region_read_valid (read_valid),
+        .core_region_read_tag   (read_tag),
+        .core_region_grant      (grant_q[k]),
+        .region_core_req        (region_req[k]),
+        .region_core_record     (region_record[k]),
+        .region_core_triggered  (region_triggered[k]),
+        .region_core_lost       (region_lost[k]),
+        .region_core_busy       (region_busy[k]),
+        .region_core_mask_enable(region_enable[k]),
+        .region_core_mask_inject(region_inject[k])
+    );
+  end
+
+  // ==========================================================================
+  // Strobe counts
+  // ==========================================================================
+  // The regions show their result in the cycle after they apply the strobe.
+  logic                        strobe_s1;
+  logic                        accept_s1;
+  logic [       PIX_TAG_W-1:0] tag_s1;
+  logic [PIX_CORE_COUNT_W-1:0] triggered_sum;
+  logic [PIX_CORE_COUNT_W-1:0] lost_sum;
+  logic                        count_valid_q;
+  logic                        count_accept_q;
+  logic [PIX_CORE_COUNT_W-1:0] count_triggered_q;
+  logic [PIX_CORE_COUNT_W-1:0] count_lost_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      strobe_s1     <= 1'b0;
+      count_valid_q <= 1'b0;
+    end else begin
+      strobe_s1     <= strobe_q;
+      count_valid_q <= strobe_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (strobe_q) begin
+      accept_s1 <= bcast_q.strobe.accept;
+      tag_s1    <= bcast_q.strobe.tag;
+    end
+  end
+
+  always_comb begin
+    triggered_sum = '0;
+    lost_sum      = '0;
+    for (int k = 0; k < REGIONS; k++) begin
+      triggered_sum = triggered_sum + PIX_CORE_COUNT_W'(region_triggered[k]);
+      lost_sum      = lost_sum + PIX_CORE_COUNT_W'(region_lost[k]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (strobe_s1) begin
+      count_accept_q    <= accept_s1;
+      count_triggered_q <= triggered_sum;
+      count_lost_q      <= lost_sum;
+    end
+  end
+
+  assign core_column_count.valid     = count_valid_q;
+  assign core_column_count.accept    = count_accept_q;
+  assign core_column_count.triggered = count_triggered_q;
+  assign core_column_count.lost      = count_lost_q;
+
+  // ==========================================================================
+  // Tag counts
+  // ==========================================================================
+  // Each entry holds the grants still to be given for its tag. The entry of
+  // the read pointer counts down with every grant, so zero means done.
+  logic [        PIX_TAGS-1:0][PIX_CORE_COUNT_W-1:0] tag_count_q;
+  logic [        PIX_TAGS-1:0]                       tag_pending;
+  logic                                              decide;
+  logic [PIX_CORE_COUNT_W-1:0]                       remaining;
+
+  assign remaining = tag_count_q[read_tag];
+
+  for (genvar t = 0; t < PIX_TAGS; t++) begin : g_tag
+    logic fill;
+    logic take;
+
+    assign fill = strobe_s1 && accept_s1 && tag_s1 == PIX_TAG_W'(t);
+    assign take = decide && read_tag == PIX_TAG_W'(t);
+    assign tag_pending[t] = tag_count_q[t] != '0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tag_count_q[t] <= '0;
+      end else if (fill) begin
+        tag_count_q[t] <= triggered_sum;
+      end else if (take) begin
+        tag_count_q[t] <= tag_count_q[t] - COUNT_ONE;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Read pointer
+  // ==========================================================================
+  // A tag is readable between the read pointer and the open pointer. Once
+  // the tag of the pointer has no grant left, the pointer moves in one step
+  // to the next readable tag with records, or to the open pointer, so tags
+  // with a zero count cost no cycle. It never moves in a cycle that decides
+  // a grant, because the regions take that grant against the same tag in the
+  // next cycle.
+  logic [PIX_TAG_PTR_W-1:0] open_q;
+  logic [PIX_TAG_PTR_W-1:0] read_ptr_q;
+  logic [PIX_TAG_PTR_W-1:0] window;
+  logic [PIX_TAG_PTR_W-1:0] read_ptr_next;
+  logic                     move;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= '0;
+    end else begin
+      open_q <= column_core_open;
+    end
+  end
+
+  assign window     = open_q - read_ptr_q;
+  assign read_valid = window != '0;
+  assign read_tag   = read_ptr_q[PIX_TAG_W-1:0];
+  assign move       = read_valid && remaining == '0;
+
+  always_comb begin
+    read_ptr_next = open_q;
+    for (int d = PIX_TAGS - 1; d > 0; d--) begin
+      if (PIX_TAG_PTR_W'(d) < window && tag_pending[read_tag+PIX_TAG_W'(d)]) begin
+        read_ptr_next = read_ptr_q + PIX_TAG_PTR_W'(d);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_ptr_q <= '0;
+    end else if (move) begin
+      read_ptr_q <= read_ptr_next;
+    end
+  end
+
+  // ==========================================================================
+  // Grants
+  // ==========================================================================
+  // A region keeps its request up in the cycle of its grant, so the grant in
+  // flight masks it. Credits are the free queue entries less that grant.
+  logic [      REGIONS-1:0] pending;
+  logic [      REGIONS-1:0] grant;
+  logic                     credit;
+  logic                     last_q;
+  logic [QUEUE_LEVEL_W-1:0] level_q;
+
+  assign pending = region_req & ~grant_q;
+  assign credit  = level_q + QUEUE_LEVEL_W'(grant_q != '0) < QUEUE_FULL;
+  assign decide  = read_valid && remaining != '0 && credit && pending != '0;
+
+  always_comb begin
+    grant = '0;
+    for (int k = REGIONS - 1; k >= 0; k--) begin
+      if (pending[k]) begin
+        grant    = '0;
+        grant[k] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_q <= '0;
+    end else if (decide || grant_q != '0) begin
+      grant_q <= decide ? grant : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decide) begin
+      last_q <= remaining == COUNT_ONE;
+    end
+  end
+
+  // ==========================================================================
+  // Skid queue
+  // ==========================================================================
+  entry_t [QUEUE_DEPTH-1:0] queue_q;
+  entry_t                   push_entry;
+  logic                     push;
+  logic                     pop;
+  logic   [QUEUE_PTR_W-1:0] queue_write_q;
+  logic   [QUEUE_PTR_W-1:0] queue_read_q;
+
+  assign push = grant_q != '0;
+  assign pop  = column_core_pop;
+
+  always_comb begin
+    push_entry      = '0;
+    push_entry.last = last_q;
+    for (int k = 0; k < REGIONS; k++) begin
+      if (grant_q[k]) begin
+        push_entry.record = push_entry.record | region_record[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      queue_q[queue_write_q] <= push_entry;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_write_q <= '0;
+      queue_read_q  <= '0;
+      level_q       <= '0;
+    end else begin
+      if (push) begin
+        queue_write_q <= queue_write_q + QUEUE_PTR_W'(1);
+      end
+      if (pop) begin
+        queue_read_q <= queue_read_q + QUEUE_PTR_W'(1);
+      end
+      if (push != pop) begin
+        level_q <= push ? level_q + QUEUE_LEVEL_W'(1) : level_q - QUEUE_LEVEL_W'(1);
+      end
+    end
+  end
+
+  assign core_column_head.valid  = level_q != '0;
+  assign core_column_head.last   = queue_q[queue_read_q].last;
+  assign core_column_head.record = queue_q[queue_read_q].record;
+
+  // ==========================================================================
+  // Busy
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_column_busy <= 1'b0;
+    end else begin
+      core_column_busy <= region_busy != '0;
+    end
+  end
+
+  // ==========================================================================
+  // Mask read
+  // ==========================================================================
+  logic [PIX_APB_DATA_W-1:0] mask_word;
+  logic                      mask_valid_q;
+  logic [PIX_APB_DATA_W-1:0] mask_data_q;
+
+  always_comb begin
+    mask_word = '0;
+    for (int k = 0; k < REGIONS; k++) begin
+      for (int p = 0; p < PIX_REGION_PIXELS; p++) begin
+        if (bcast_q.mask.word == PIX_MASK_WORD_W'(pixel_number(k, p) / PIX_APB_DATA_W)) begin
+          mask_word[MASK_BIT_W'(pixel_number(k, p)%PIX_APB_DATA_W)] =
+              (bcast_q.mask.select == PIX_MASK_ENABLE) ? region_enable[k][p] : region_inject[k][p];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_valid_q <= 1'b0;
+    end else begin
+      mask_valid_q <= mask_read_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mask_read_q) begin
+      mask_data_q <= mask_word;
+    end
+  end
+
+  assign core_column_mask.valid = mask_valid_q;
+  assign core_column_mask.data  = mask_data_q;
 
 endmodule

@@ -3,6 +3,12 @@
 // Four pixels, their ToT and eight hit slots
 // ============================================================================
 
+// A strobe is applied in the cycle where core_region_bcast.strobe.strobe is
+// high; region_core_triggered and region_core_lost give its result from the
+// next cycle until the next strobe. A grant is taken in the cycle it is high:
+// the record of the slot with the requested tag is shown in that cycle and
+// the slot is free from the next one, so the request falls one cycle after
+// the grant.
 module vmt_pix_region
   import vmt_pix_pkg::*;
 #(
@@ -24,5 +30,258 @@ module vmt_pix_region
     output logic        [PIX_REGION_PIXELS-1:0] region_core_mask_enable,
     output logic        [PIX_REGION_PIXELS-1:0] region_core_mask_inject
 );
+
+  localparam logic [PIX_TOT_W-1:0] TOT_ONE = PIX_TOT_W'(1);
+  localparam logic [PIX_TOT_W-1:0] TOT_LAST = PIX_TOT_W'(PIX_TOT_MAX - 1);
+
+  pix_strobe_t   strobe;
+  // The core answers mask reads from the mask outputs, so the read bit has
+  // no use here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  pix_mask_cmd_t mask_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign strobe   = core_region_bcast.strobe;
+  assign mask_cmd = core_region_bcast.mask;
+
+  // ==========================================================================
+  // Masks
+  // ==========================================================================
+  // A mask write that comes with a strobe acts on that strobe's samples.
+  logic [PIX_REGION_PIXELS-1:0] enable_q;
+  logic [PIX_REGION_PIXELS-1:0] inject_q;
+  logic [PIX_REGION_PIXELS-1:0] mask_hit;
+  logic [PIX_REGION_PIXELS-1:0] mask_data;
+  logic [PIX_REGION_PIXELS-1:0] enable_now;
+  logic [PIX_REGION_PIXELS-1:0] inject_now;
+  logic                         enable_write;
+  logic                         inject_write;
+
+  for (genvar p = 0; p < PIX_REGION_PIXELS; p++) begin : g_mask
+    localparam int unsigned ROW = PIX_REGION_SIDE * REGION_ROW + p / PIX_REGION_SIDE;
+    localparam int unsigned COL = PIX_REGION_SIDE * REGION_COL + p % PIX_REGION_SIDE;
+    localparam int unsigned NUMBER = PIX_COLS * ROW + COL;
+    localparam logic [PIX_MASK_WORD_W-1:0] WORD = PIX_MASK_WORD_W'(NUMBER / PIX_APB_DATA_W);
+    localparam int unsigned BIT = NUMBER % PIX_APB_DATA_W;
+
+    assign mask_hit[p]  = mask_cmd.word == WORD;
+    assign mask_data[p] = mask_cmd.data[BIT];
+  end
+
+  assign enable_write = mask_cmd.write && mask_cmd.select == PIX_MASK_ENABLE;
+  assign inject_write = mask_cmd.write && mask_cmd.select == PIX_MASK_INJECT;
+  assign enable_now   = enable_write ? (mask_hit & mask_data) | (~mask_hit & enable_q) : enable_q;
+  assign inject_now   = inject_write ? (mask_hit & mask_data) | (~mask_hit & inject_q) : inject_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= '1;
+      inject_q <= '0;
+    end else if (mask_cmd.write) begin
+      enable_q <= enable_now;
+      inject_q <= inject_now;
+    end
+  end
+
+  assign region_core_mask_enable = enable_q;
+  assign region_core_mask_inject = inject_q;
+
+  // ==========================================================================
+  // Samples
+  // ==========================================================================
+  logic [PIX_REGION_PIXELS-1:0] sample;
+  logic [PIX_REGION_PIXELS-1:0] start;
+
+  assign sample = (core_region_sample | ({PIX_REGION_PIXELS{strobe.inject}} & inject_now)) &
+      enable_now & {PIX_REGION_PIXELS{strobe.enable}};
+
+  // ==========================================================================
+  // Slot state
+  // ==========================================================================
+  pix_slot_state_e [PIX_SLOTS-1:0]                                       state_q;
+  logic            [PIX_SLOTS-1:0][       PIX_TICK_W-1:0]                tick_q;
+  logic            [PIX_SLOTS-1:0][PIX_REGION_PIXELS-1:0]                hit_map_q;
+  logic            [PIX_SLOTS-1:0][PIX_REGION_PIXELS-1:0][PIX_TOT_W-1:0] tot_q;
+  logic            [PIX_SLOTS-1:0][        PIX_TAG_W-1:0]                tag_q;
+
+  // ==========================================================================
+  // Expiry
+  // ==========================================================================
+  logic            [PIX_SLOTS-1:0]                                       expire;
+  logic            [PIX_SLOTS-1:0]                                       free_now;
+
+  for (genvar j = 0; j < PIX_SLOTS; j++) begin : g_expiry
+    assign expire[j]   = state_q[j] == PIX_SLOT_WAITING && tick_q[j] == strobe.expiry;
+    assign free_now[j] = state_q[j] == PIX_SLOT_FREE || (expire[j] && !strobe.accept);
+  end
+
+  // ==========================================================================
+  // Allocation
+  // ==========================================================================
+  // Every hit that starts at one strobe goes to the lowest free slot.
+  logic [     PIX_SLOTS-1:0] alloc;
+  logic [PIX_SLOT_IDX_W-1:0] alloc_index;
+  logic                      alloc_any;
+
+  always_comb begin
+    alloc       = '0;
+    alloc_index = '0;
+    alloc_any   = 1'b0;
+    for (int j = PIX_SLOTS - 1; j >= 0; j--) begin
+      if (free_now[j]) begin
+        alloc_index = PIX_SLOT_IDX_W'(j);
+        alloc_any   = 1'b1;
+      end
+    end
+    alloc[alloc_index] = alloc_any && start != '0;
+  end
+
+  // ==========================================================================
+  // Pixels
+  // ==========================================================================
+  // An open hit keeps its count here and writes it to its slot when it
+  // closes. A lost hit is never open: the previous sample alone keeps its
+  // pixel from starting again until the sample falls.
+  logic [PIX_REGION_PIXELS-1:0]                     prev_q;
+  logic [PIX_REGION_PIXELS-1:0]                     open_q;
+  logic [PIX_REGION_PIXELS-1:0][PIX_SLOT_IDX_W-1:0] pixel_slot_q;
+  logic [PIX_REGION_PIXELS-1:0][     PIX_TOT_W-1:0] count_q;
+  logic [PIX_REGION_PIXELS-1:0]                     close;
+  logic [PIX_REGION_PIXELS-1:0][     PIX_TOT_W-1:0] close_tot;
+
+  assign start = sample & ~prev_q;
+
+  for (genvar p = 0; p < PIX_REGION_PIXELS; p++) begin : g_pixel
+    assign close[p]     = open_q[p] && (!sample[p] || count_q[p] == TOT_LAST);
+    assign close_tot[p] = sample[p] ? count_q[p] + TOT_ONE : count_q[p];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_q <= '0;
+      open_q <= '0;
+    end else if (strobe.strobe) begin
+      prev_q <= sample;
+      open_q <= (open_q & ~close) | (start & {PIX_REGION_PIXELS{alloc_any}});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (strobe.strobe) begin
+      for (int p = 0; p < PIX_REGION_PIXELS; p++) begin
+        if (start[p]) begin
+          pixel_slot_q[p] <= alloc_index;
+          count_q[p]      <= TOT_ONE;
+        end else if (open_q[p] && sample[p]) begin
+          count_q[p] <= count_q[p] + TOT_ONE;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Readout
+  // ==========================================================================
+  logic        [PIX_SLOTS-1:0] match;
+  logic        [PIX_SLOTS-1:0] take;
+  pix_record_t                 record;
+
+  for (genvar j = 0; j < PIX_SLOTS; j++) begin : g_match
+    assign match[j] = state_q[j] == PIX_SLOT_TRIGGERED && tag_q[j] == core_region_read_tag;
+  end
+
+  assign take = match & {PIX_SLOTS{core_region_grant}};
+
+  always_comb begin
+    record     = '0;
+    record.col = PIX_COORD_W'(REGION_COL);
+    record.row = PIX_COORD_W'(REGION_ROW);
+    for (int j = 0; j < PIX_SLOTS; j++) begin
+      if (match[j]) begin
+        record.hit_map = hit_map_q[j];
+        for (int p = 0; p < PIX_REGION_PIXELS; p++) begin
+          record.tot[p] = hit_map_q[j][p] ? tot_q[j][p] : '0;
+        end
+      end
+    end
+  end
+
+  assign region_core_req    = core_region_read_valid && match != '0;
+  assign region_core_record = record;
+
+  // ==========================================================================
+  // Slots
+  // ==========================================================================
+  for (genvar j = 0; j < PIX_SLOTS; j++) begin : g_slot
+    logic                                    state_en;
+    pix_slot_state_e                         state_d;
+    logic            [PIX_REGION_PIXELS-1:0] tot_en;
+
+    always_comb begin
+      state_en = 1'b0;
+      state_d  = state_q[j];
+      if (strobe.strobe && alloc[j]) begin
+        state_en = 1'b1;
+        state_d  = PIX_SLOT_WAITING;
+      end else if (strobe.strobe && expire[j]) begin
+        state_en = 1'b1;
+        state_d  = strobe.accept ? PIX_SLOT_TRIGGERED : PIX_SLOT_FREE;
+      end else if (take[j]) begin
+        state_en = 1'b1;
+        state_d  = PIX_SLOT_FREE;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_q[j] <= PIX_SLOT_FREE;
+      end else if (state_en) begin
+        state_q[j] <= state_d;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (strobe.strobe && alloc[j]) begin
+        tick_q[j]    <= strobe.tick;
+        hit_map_q[j] <= start;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (strobe.strobe && expire[j] && strobe.accept) begin
+        tag_q[j] <= strobe.tag;
+      end
+    end
+
+    for (genvar p = 0; p < PIX_REGION_PIXELS; p++) begin : g_tot
+      assign tot_en[p] = strobe.strobe && close[p] && pixel_slot_q[p] == PIX_SLOT_IDX_W'(j);
+
+      always_ff @(posedge clk) begin
+        if (tot_en[p]) begin
+          tot_q[j][p] <= close_tot[p];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Results of the strobe
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      region_core_triggered <= 1'b0;
+      region_core_lost      <= 1'b0;
+    end else if (strobe.strobe) begin
+      region_core_triggered <= strobe.accept && expire != '0;
+      region_core_lost      <= start != '0 && !alloc_any;
+    end
+  end
+
+  always_comb begin
+    region_core_busy = 1'b0;
+    for (int j = 0; j < PIX_SLOTS; j++) begin
+      region_core_busy = region_core_busy || state_q[j] != PIX_SLOT_FREE;
+    end
+  end
 
 endmodule
