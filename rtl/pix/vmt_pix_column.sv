@@ -29,7 +29,6 @@ module vmt_pix_column
   localparam int unsigned WORK_DEPTH = PIX_TAGS;
   localparam int unsigned WORK_IDX_W = PIX_TAG_W;
   localparam int unsigned WORK_PTR_W = PIX_TAG_PTR_W;
-  localparam logic [PIX_FIFO_LEVEL_W-1:0] CREDIT_FULL = PIX_FIFO_LEVEL_W'(PIX_FIFO_DEPTH);
 
   // ==========================================================================
   // Sample capture
@@ -233,17 +232,17 @@ module vmt_pix_column
   // read_ptr_q is the tag being merged. It is read only once the open
   // pointer has passed it, and its cores are taken in row order, each up to
   // the record that carries its last bit.
-  logic                                  read_valid_q;
-  logic           [   PIX_TAG_PTR_W-1:0] read_ptr_q;
-  logic           [           CORES-1:0] read_cores_q;
-  logic           [           CORES-1:0] read_select;
-  logic           [           CORES-1:0] read_cores_left;
-  logic                                  read_open;
-  pix_core_head_t                        select_head;
-  logic           [PIX_FIFO_LEVEL_W-1:0] credit_q;
-  logic                                  merge_take;
-  logic                                  merge_core_done;
-  logic                                  merge_tag_done;
+  logic                               read_valid_q;
+  logic           [PIX_TAG_PTR_W-1:0] read_ptr_q;
+  logic           [        CORES-1:0] read_cores_q;
+  logic           [        CORES-1:0] read_select;
+  logic           [        CORES-1:0] read_cores_left;
+  logic                               read_open;
+  pix_core_head_t                     select_head;
+  logic                               fifo_credit;
+  logic                               merge_take;
+  logic                               merge_core_done;
+  logic                               merge_tag_done;
 
   assign read_open   = read_valid_q && read_ptr_q != open_q;
   assign read_select = read_cores_q & (~read_cores_q + CORES'(1));
@@ -257,7 +256,7 @@ module vmt_pix_column
     end
   end
 
-  assign merge_take      = read_open && select_head.valid && credit_q != '0;
+  assign merge_take      = read_open && select_head.valid && fifo_credit;
   assign merge_core_done = merge_take && select_head.last;
   assign read_cores_left = read_cores_q & ~read_select;
   assign merge_tag_done  = merge_core_done && read_cores_left == '0;
@@ -285,45 +284,16 @@ module vmt_pix_column
   end
 
   // ==========================================================================
-  // Credits
-  // ==========================================================================
-  // A credit is a free FIFO entry that no record in flight has claimed. It is
-  // spent when a record leaves a core and returned when the builder pops.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      credit_q <= CREDIT_FULL;
-    end else if (merge_take || builder_column_pop != '0) begin
-      credit_q <= credit_q - PIX_FIFO_LEVEL_W'(merge_take) + PIX_FIFO_LEVEL_W'(builder_column_pop);
-    end
-  end
-
-  // ==========================================================================
   // FIFO
   // ==========================================================================
-  logic        merge_valid_q;
-  pix_record_t merge_record_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      merge_valid_q <= 1'b0;
-    end else begin
-      merge_valid_q <= merge_take;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (merge_take) begin
-      merge_record_q <= select_head.record;
-    end
-  end
-
   vmt_pix_column_fifo #(
       .DEPTH(PIX_FIFO_DEPTH)
   ) u_fifo (
       .clk        (clk),
       .rst_n      (rst_n),
-      .push       (merge_valid_q),
-      .push_record(merge_record_q),
+      .credit     (fifo_credit),
+      .take       (merge_take),
+      .take_record(select_head.record),
       .head       (column_builder_head),
       .pop        (builder_column_pop),
       .level      (column_regs_level)
