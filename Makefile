@@ -364,7 +364,7 @@ PIX_RESULTS  := $(PIX_CASES) \
                 $(foreach t,$(filter-out $(PIX_SPLIT),$(PIX_TESTS)),$(BUILD)/pix/top/$(t)/results.xml) \
                 $(foreach u,$(PIX_UNITS),$(BUILD)/pix/unit/$(u)/results.xml)
 
-.PHONY: pix-ci pix-lint pix-test pix-test-model pix-elab pix-synth
+.PHONY: pix-ci pix-lint pix-test pix-test-model pix-elab pix-formal pix-synth
 
 pix-ci: pix-lint pix-test pix-elab
 
@@ -382,6 +382,10 @@ $(BUILD)/pix/lint/done: $(PIX_RTL_SRCS) $(MACROS) $(PIX_CHECKERS)
 
 pix-elab:
 	$(call gatesyn_elab,$(PIX_TOP),$(PIX_RTL_F),$(MACROS))
+
+pix-formal:
+	@mkdir -p $(BUILD)/pix/formal
+	sby -f --prefix $(BUILD)/pix/formal/vmt_pix_column_fifo formal/pix/vmt_pix_column_fifo.sby
 
 pix-test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/pix/model
