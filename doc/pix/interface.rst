@@ -364,10 +364,10 @@ triggers take the tags 0, 1, ..., 31, 0, ... in order, the first after reset
 taking tag 0. A tag is held from the strobe that accepts it until the cycle
 after the cycle in which its trailer is taken.
 
-The decision for a strobe sampled in cycle s is taken in cycle s + D\ :sub:`A`,
-where D\ :sub:`A` is a fixed number of cycles from 1 to 9. A trailer taken in
-cycle s + D\ :sub:`A` − 1 or earlier frees its tag for that decision, and a
-trailer taken in cycle s + D\ :sub:`A` does not.
+The trigger of a strobe sampled in cycle s is judged on the tags held in
+cycle s. A trailer taken in cycle s − 1 or earlier has freed its tag for that
+trigger, and a trailer taken in cycle s has not. STATUS.HELD counts a tag from
+cycle s + 4 to the cycle in which its trailer is taken.
 
 A refused trigger adds one to CNT_REFUSED, sets ERR.TRIG_REFUSED and the
 TRIG_LOST flag of the next accepted event, and is treated by the regions as
@@ -430,9 +430,9 @@ at the start strobe.
 An injection starts, and marks its crossing, whatever CTRL.ENABLE, but with
 ENABLE clear its pulse gives no samples. A start while a pulse is running
 restarts the width count from the new start. An injection is armed from the
-cycle after its write completes until its start strobe, and a write of
-INJ_CMD with START set that completes in that time, the cycle of the start
-strobe included, ends with PSLVERR. A write with START clear has no effect.
+cycle after its write completes until its start strobe. Any write of INJ_CMD
+that completes in that time, the cycle of the start strobe included, ends
+with PSLVERR. Outside it, a write with START clear has no effect.
 
 9 Registers
 ===========
@@ -511,21 +511,24 @@ is a single 32-bit value.
 CTRL, LATENCY, INJ_CTRL and the masks act from the first applied strobe
 sampled in a cycle after the cycle in which the write completes, and a strobe
 sampled in that cycle or before still uses the old value. A LATENCY write is
-refused unless CTRL.ENABLE is clear, STATUS.IDLE is set and the written value
-is 16 to 511, checked on all 32 bits of ``pwdata``. Because waiting slots were
-stamped for the old latency, the write must wait until none is left. An
-INJ_CTRL write with INJ_WIDTH 0 is refused. Software clears ENABLE, waits
-until STATUS.IDLE reads set, and then writes LATENCY.
+refused unless CTRL.ENABLE is clear and STATUS.IDLE is set in the setup cycle
+of the write, and the written value is 16 to 511, checked on all 32 bits of
+``pwdata``. Waiting slots were stamped for the old latency, so the write must
+wait until none is left. Software clears ENABLE, waits until STATUS.IDLE reads
+set, and then writes LATENCY. An INJ_CTRL write with INJ_WIDTH 0 is refused.
 
 STATUS.HELD is the number of tags held (section 6.2). STATUS.IDLE is never
 set while a slot is waiting or triggered or a tag is held, a slot counting
-from the cycle after the strobe that allocates it is sampled. IDLE is set
-again within 20 cycles after the last such slot is freed and the last tag is
-released. The FIFO levels are 0 to 16.
+from the cycle after the strobe that allocates it is sampled. IDLE also reads
+clear in cycles s + 1 to s + 16 after every strobe sampled with CTRL.ENABLE
+set in cycle s, whether or not that strobe started a hit, so it stays clear
+while ENABLE is set and strobes arrive. Otherwise IDLE is set again within 20
+cycles after the last slot is freed and the last tag is released. The FIFO
+levels are 0 to 16.
 
 An ERR bit is set by its event and stays set until a write of 1 to it. ``irq``
-is a registered level that is high when ERR & IRQ_EN is not zero, and it
-follows a change of either within two cycles.
+comes from a flop and is high in exactly the cycles in which ERR & IRQ_EN is
+not zero.
 
 9.3 Masks
 ---------
@@ -566,23 +569,24 @@ The accesses that end with PSLVERR are listed in the following table.
    LATENCY write with CTRL.ENABLE set, STATUS.IDLE clear, or a value  none
    outside 16 to 511
    INJ_CTRL write with INJ_WIDTH 0                                    none
-   INJ_CMD write with START set while an injection is armed           none
-   (section 8)
+   INJ_CMD write while an injection is armed (section 8)              none
    =================================================================  ======
 
 An access that ends with PSLVERR leaves every register unchanged, and
-MASK_ADDR does not advance. The read data of such an access carries no
-meaning. ``pstrb`` is ignored on reads, and ``pprot`` always.
+MASK_ADDR does not advance. The read data of such an access is zero. ``pstrb`` is ignored on reads, and ``pprot`` always.
 
 9.6 Access timing
 -----------------
 
-``prdata``, ``pready`` and ``pslverr`` come from flops, so every access
-completes with at least one wait state (``pready`` is low in the first cycle
-of the access phase). A MASK_DATA read is carried through the matrix and
-takes more, a bounded number of wait states, at most 16. No access takes more
-than 16 wait states. The release of ``rst_n`` is synchronized, so when
-``rst_n`` is first high in cycle r no access completes before cycle r + 3.
+``prdata``, ``pready`` and ``pslverr`` come from flops. The register file
+takes an access in its setup cycle and answers in the first cycle of the
+access phase, so every access except a MASK_DATA read completes without wait
+states. A read returns the value of the register in its setup cycle. A
+MASK_DATA read is carried through the matrix and takes a bounded number of
+wait states, at most 16. The release of ``rst_n`` is synchronized, so when
+``rst_n`` is first high in cycle r no access completes before cycle r + 3. An
+access set up in cycle r takes two wait states, one set up in cycle r + 1
+takes one, and later ones take none.
 
 10 Reset
 ========
@@ -618,7 +622,7 @@ following table with their outcome.
    ``ecr`` and ``trig`` at one strobe                   ``ecr`` first, the trigger gets L1ID 0
    ``bcr`` at a strobe                                  that crossing has BCID 0
    ``trig`` and an injection trigger at one strobe      one trigger, one L1ID, counted once
-   trailer taken in the cycle of a trigger decision     its tag still counts as held (section 6.2)
+   trailer taken in the cycle of a strobe with trigger  its tag still counts as held (section 6.2)
    expiry and allocation in one region at one strobe    expiry first, the freed slot can be taken
    hits of several pixels of a region at one strobe     one slot, the lowest free
    slot read and allocation in one region               order free, within the bounds of section 5.2
