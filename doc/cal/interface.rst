@@ -515,8 +515,10 @@ and leaves the status unchanged. For the output spy, buffer words 2k and
 above 15 for the input spy, lane above 35, or both output and lane set ends
 with PSLVERR.
 
-A command write can insert wait states until the row has been moved. Every
-other access completes without wait states.
+Every access to the row buffer or the command register takes exactly one wait
+state, so its access cycle is the second cycle of its access phase. A write
+there with pstrb other than 4'hF completes without a wait state, like every
+access outside the spy window.
 
 9.7 PSLVERR
 -----------

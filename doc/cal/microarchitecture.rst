@@ -104,9 +104,10 @@ of the interface datasheet (section 1.1), and t is the cycle of the pop.
    frm_valid, frm_first,         frame     spy                   frame port, recorded by the output spy
    frm_data
    regs_spy_freeze               regs      spy                   CTRL.FREEZE
-   regs_spy_req                  regs      spy                   spy window access in its APB setup cycle
-   spy_regs_resp                 spy       regs                  ready, error and read data in the cycle of
-                                                                 the request
+   regs_spy_req                  regs      spy                   captured spy window access, valid in its
+                                                                 access cycle
+   spy_regs_resp                 spy       regs                  ready, error and read data, answered in the
+                                                                 cycle before the access cycle
    spy_regs_frozen               spy       regs                  STATUS.SPY_FROZEN
    ============================  ========  ====================  ===========================================
 
@@ -486,15 +487,33 @@ and the tower mask applied as for any crossing.
 -------------------
 
 The register file captures a spy window access in its setup cycle like any
-other and passes it to the spy in the access cycle, from the captured address
-and data and qualified by ``psel`` and ``penable``. The spy answers in that
-cycle, and its ready, error and read data drive ``pready``, ``pslverr`` and
-``prdata`` directly, so a spy access completes without wait states and a
-write acts only in the cycle in which its transfer completes. A command
-moves its row in the access cycle, and the row buffer is filled from the RAM
-in the next one. The spy refuses a command on a RAM that the datapath uses,
-with the busy terms of the interface datasheet (section 11.3), and a refused
-command moves nothing.
+other and shows the captured address and data to the spy from then on. The
+access takes one wait state. In the first cycle of its access phase the spy
+answers from the captured fields: the read data of the addressed word and, for
+a command write, the range check and a forecast of the busy terms it owns.
+The register file adds its own terms and loads the answer into its reply
+flops, which drive ``pready``, ``pslverr`` and ``prdata`` in the next cycle,
+the access cycle. In that cycle the request is valid and the spy takes the
+access. A buffer write lands, and a command is checked against the busy terms
+of the interface datasheet (section 11.3) and moves its row. A refused
+command moves nothing, and the row buffer is filled from the RAM in the cycle
+after a read command.
+
+The forecast is made from the next values of the flops behind the busy terms,
+so it equals the busy state of the access cycle. The spy forecasts its row
+write, fetch, admission level and output recording, and the register file
+the OPMODE of the bank that is active in the next cycle (the standby bank,
+holding the shadow if it is copied now, when a commit applies) and FREEZE. In
+the access cycle the spy reports its decision in place of the forecast, and
+the register file checker requires it to equal ``pslverr``
+(``a_spy_answer_completes``). The buffer cannot change between the two
+cycles, which ``a_spy_read_current`` checks.
+
+Every APB output is driven from flops. ``pready`` is the reply flop,
+``pslverr`` is the reply error flop or, for a static write, the IDLE check of
+the access cycle, and ``prdata`` is the register read select, steered by the
+captured address, or the spy reply flops. No input port reaches them within
+a cycle, so ``psel`` and ``penable`` are not read after the setup cycle.
 
 9 Reset
 =======

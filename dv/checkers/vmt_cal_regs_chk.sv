@@ -84,22 +84,50 @@ module vmt_cal_regs_chk
   a_no_ready_in_reset :
   assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |-> !pready);
 
-  // Only a spy command write may add wait states.
-  a_zero_wait :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
-      rst_n
-  ) && $past(
-      psel && !penable
-  ) && psel && penable && !(pwrite && (paddr == 16'h8040)) |-> pready);
+  // Register accesses complete without wait states, and a spy window access
+  // takes exactly one, so that its reply is loaded into flops. A spy write
+  // refused for its strobes is answered as a register access.
+  logic spy_window;
+  logic setup_q;
+  logic access_first;
 
-  // The spy sees an access in its access cycle only, and only once answered.
+  always_ff @(posedge clk) begin
+    setup_q <= rst_n && psel && !penable;
+  end
+
+  assign spy_window = (paddr[15:7] == 9'h100) && (paddr[1:0] == 2'b00) &&
+      ((paddr[6:2] < 5'd12) || (paddr[6:2] == 5'd16));
+  assign access_first = setup_q && psel && penable;
+
+  a_zero_wait :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      access_first && !spy_window |-> pready);
+
+  a_spy_not_first :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      access_first && spy_window |-> !pready || pslverr);
+
+  a_spy_one_wait :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      access_first && spy_window && !pready |=> pready);
+
+  // The spy sees an access in its access cycle only, after the wait state.
   a_spy_request_in_access :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      regs_spy_req.valid |-> psel && penable);
+      regs_spy_req.valid |-> psel && penable && pready && $past(
+      psel && penable && !pready
+  ));
 
+  // The reply flops were loaded with the forecast of the cycle before, which
+  // must match the decision of the spy in the access cycle, and the read data
+  // must not have changed in between.
   a_spy_answer_completes :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       regs_spy_req.valid && spy_regs_resp.ready |-> pready && (pslverr == spy_regs_resp.err));
+
+  a_spy_read_current :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      regs_spy_req.valid && !regs_spy_req.write |-> prdata == spy_regs_resp.data);
 
   // Reads return the value of their access cycle.
   a_read_status_now :

@@ -12,7 +12,10 @@ module vmt_cal_regs
     // APB4 slave
     input  logic [CAL_APB_ADDR_W-1:0] paddr,
     input  logic                      psel,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the access phase always follows the captured setup cycle
     input  logic                      penable,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                      pwrite,
     input  logic [CAL_APB_DATA_W-1:0] pwdata,
     input  logic [CAL_APB_STRB_W-1:0] pstrb,
@@ -47,7 +50,10 @@ module vmt_cal_regs
     output logic                              regs_spy_freeze,
     output logic          [CAL_NUM_FLAGS-1:0] regs_spy_freeze_mask,
     output cal_spy_req_t                      regs_spy_req,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the spy answers in the cycle it is shown a request, so ready is not read
     input  cal_spy_resp_t                     spy_regs_resp,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                              spy_regs_frozen,
 
     output logic irq
@@ -168,6 +174,7 @@ module vmt_cal_regs
   logic                                              apb_spy_q;
   logic                                              reply_q;
   logic                                              reply_err_q;
+  logic     [CAL_APB_DATA_W-1:0]                     spy_rdata_q;
 
   // ==========================================================================
   // Crossings in flight
@@ -382,7 +389,7 @@ module vmt_cal_regs
         read_data = mask_q[word];
       end
     end
-    if (!reply_q || apb_write_q) begin
+    if (!reply_q || apb_write_q || apb_spy_q) begin
       read_data = '0;
     end
   end
@@ -390,18 +397,20 @@ module vmt_cal_regs
   // ==========================================================================
   // APB transfer
   // ==========================================================================
-  // A transfer is captured in its setup cycle. Register read data and the
-  // IDLE check of a static write are formed in the access cycle. A spy window
-  // access is handed to the spy in its access cycle from the captured fields,
-  // and the spy answers in that cycle unless a command write waits.
+  // A transfer is captured in its setup cycle. A register transfer is answered
+  // in the next cycle, which is its access cycle, with read data and the IDLE
+  // check of a static write formed there from flops. A spy window access takes
+  // one wait state: the spy answers from the captured fields in the first
+  // cycle of the access phase, the answer is loaded into reply flops, and the
+  // access is taken in the next cycle, its access cycle. No APB output then
+  // depends on psel or penable.
   logic apb_start;
-  logic apb_access;
-  logic spy_done;
+  logic spy_look;
+  logic spy_refused;
   logic wr_en;
 
   assign apb_start = psel && !apb_busy_q;
-  assign apb_access = psel && penable;
-  assign spy_done = apb_spy_q && apb_access && spy_regs_resp.ready;
+  assign spy_look = apb_spy_q && !reply_q;
   // A register reply is only ever high in the access phase of its transfer,
   // so the late psel and penable are kept off the register enables. The IDLE
   // refusal of a static write is left to the static registers, so that the
@@ -428,7 +437,10 @@ module vmt_cal_regs
         apb_wdata_q <= pwdata;
         reply_q     <= !spy_accept;
         reply_err_q <= !spy_accept && access_err;
-      end else if (reply_q || spy_done) begin
+      end else if (spy_look) begin
+        reply_q     <= 1'b1;
+        reply_err_q <= spy_refused;
+      end else if (reply_q) begin
         apb_busy_q  <= 1'b0;
         apb_spy_q   <= 1'b0;
         reply_q     <= 1'b0;
@@ -437,9 +449,16 @@ module vmt_cal_regs
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spy_rdata_q <= '0;
+    end else if (spy_look || reply_q) begin
+      spy_rdata_q <= (spy_look && !apb_write_q) ? spy_regs_resp.data : '0;
+    end
+  end
+
   logic apb_static_q;
   logic static_err;
-  logic spy_err;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -450,13 +469,14 @@ module vmt_cal_regs
   end
 
   assign static_err = reply_q && apb_static_q && !block_idle;
-  assign spy_err = apb_spy_q && spy_regs_resp.ready && spy_regs_resp.err;
 
-  assign pready = reply_q || (apb_spy_q && spy_regs_resp.ready);
-  assign pslverr = reply_err_q || static_err || spy_err;
-  assign prdata = apb_spy_q ? spy_regs_resp.data : read_data;
+  assign pready = reply_q;
+  assign pslverr = reply_err_q || static_err;
+  assign prdata = read_data | spy_rdata_q;
 
-  assign regs_spy_req.valid = apb_spy_q && apb_access;
+  // The spy is shown the captured fields for the whole transfer and takes the
+  // access when valid is high, in the access cycle.
+  assign regs_spy_req.valid = apb_spy_q && reply_q;
   assign regs_spy_req.write = apb_write_q;
   assign regs_spy_req.addr = CAL_SPY_ADDR_W'(apb_index_q);
   assign regs_spy_req.data = apb_wdata_q;
@@ -645,6 +665,40 @@ module vmt_cal_regs
   assign regs_tower_mask      = mask_q;
   assign regs_spy_freeze      = freeze_q;
   assign regs_spy_freeze_mask = freeze_mask_q;
+
+  // ==========================================================================
+  // Spy command check
+  // ==========================================================================
+  // The reply of a command write is loaded one cycle before its access cycle,
+  // so the busy state of that cycle is formed here from the next values of
+  // the flops behind it. The spy forecasts its own row write, fetch and
+  // frame state in spy_regs_resp.err, and the register file adds the mode of
+  // the active bank and FREEZE. A commit that applies now makes the standby
+  // bank active in the next cycle, holding the shadow if it is copied now.
+  cal_opmode_e opmode_next;
+  logic        freeze_next;
+  logic        spy_mode_next;
+  logic        inject_mode_next;
+  logic        in_mode_busy_next;
+  logic        out_mode_busy_next;
+  logic        spy_cmd_write;
+
+  always_comb begin
+    opmode_next = bank_q[active_bank_q].opmode;
+    if (commit_apply) begin
+      opmode_next = standby_copy ? shadow_q.opmode : bank_q[!active_bank_q].opmode;
+    end
+  end
+
+  assign freeze_next = freeze_hit || (wr_ctrl ? apb_wdata_q[3] : freeze_q);
+  assign spy_mode_next = (opmode_next == CAL_OP_SPY);
+  assign inject_mode_next = (opmode_next == CAL_OP_INJECT);
+  assign in_mode_busy_next = (spy_mode_next && !freeze_next) || inject_mode_next;
+  assign out_mode_busy_next = (spy_mode_next || inject_mode_next) && !freeze_next;
+
+  assign spy_cmd_write = apb_write_q && (apb_index_q == INDEX_W'(SPY_CMD_WORD));
+  assign spy_refused = spy_regs_resp.err || (spy_cmd_write &&
+      (apb_wdata_q[16] ? out_mode_busy_next : in_mode_busy_next));
 
   // ==========================================================================
   // Event counters

@@ -152,17 +152,50 @@ module vmt_cal_spy
   end
 
   // ==========================================================================
+  // Busy forecast
+  // ==========================================================================
+  logic [CAL_BEAT_IDX_W-1:0] out_beat_q;
+  logic                      row_write_next;
+  logic                      fetch_next;
+  logic                      out_record_next;
+  logic [ ADMIT_LEVEL_W-1:0] admitted_next;
+  logic                      in_local_busy_next;
+  logic                      out_local_busy_next;
+
+  assign row_write_next = in_record || (row_write_q && (write_step_q != LAST_STEP));
+  assign fetch_next = align_spy_fetch_valid ||
+      (fetch_q && !(fetch_read && (fetch_step_q == LAST_STEP)));
+  assign admitted_next = admitted_q + ADMIT_LEVEL_W'(align_xing_valid && admit) -
+      ADMIT_LEVEL_W'(frm_first && admit_head);
+
+  always_comb begin
+    out_record_next = out_record_q;
+    if (frm_valid && frm_first) begin
+      out_record_next = admit_head;
+    end else if (frm_valid && (out_beat_q == LAST_BEAT)) begin
+      out_record_next = 1'b0;
+    end
+  end
+
+  assign in_local_busy_next  = row_write_next || fetch_next || fetch_read;
+  assign out_local_busy_next = (admitted_next != '0) || out_record_next;
+
+  // ==========================================================================
   // Row buffer and command
   // ==========================================================================
-  // Every request is answered in its own cycle, the access cycle of its
-  // transfer. A command moves its row in that cycle too, which is safe
-  // because the datapath only starts on a RAM in the cycle after a pop or a
-  // fetch request.
+  // The register file shows a request one cycle before its access cycle and
+  // loads the answer into its reply flops, then raises valid in the access
+  // cycle, where the access is taken. A command moves its row in that cycle,
+  // which is safe because the datapath only starts on a RAM in the cycle
+  // after a pop or a fetch request. Before valid the error is a forecast of
+  // the busy state of the next cycle from this unit's own flops, to which the
+  // register file adds the mode and FREEZE. With valid it is the decision.
   spy_cmd_t                                     cmd_q;
   spy_cmd_t                                     cmd_new;
   logic                                         cmd_write;
   logic                                         cmd_range_err;
   logic                                         cmd_busy;
+  logic                                         cmd_busy_next;
   logic                                         cmd_go;
   logic                                         cmd_in_go;
   logic                                         cmd_out_go;
@@ -183,6 +216,7 @@ module vmt_cal_spy
       ((cmd_new.row >= CAL_ID_W'(CAL_IN_SPY_ROWS)) ||
        (cmd_new.lane >= CAL_LANE_IDX_W'(CAL_LANES)));
   assign cmd_busy = cmd_new.output_ram ? out_busy : in_busy;
+  assign cmd_busy_next = cmd_new.output_ram ? out_local_busy_next : in_local_busy_next;
   assign cmd_go = cmd_write && !cmd_range_err && !cmd_busy;
   assign cmd_in_go = cmd_go && !cmd_new.output_ram;
   assign cmd_out_go = cmd_go && cmd_new.output_ram;
@@ -198,7 +232,7 @@ module vmt_cal_spy
     spy_regs_resp.data  = '0;
     if (regs_spy_req.addr == CMD_ADDR) begin
       if (regs_spy_req.write) begin
-        spy_regs_resp.err = cmd_range_err || cmd_busy;
+        spy_regs_resp.err = cmd_range_err || (regs_spy_req.valid ? cmd_busy : cmd_busy_next);
       end else begin
         spy_regs_resp.data = cmd_word;
       end
@@ -434,7 +468,6 @@ module vmt_cal_spy
   // ==========================================================================
   // Output spy RAMs
   // ==========================================================================
-  logic [CAL_BEAT_IDX_W-1:0]                 out_beat_q;
   logic [      CAL_ID_W-1:0]                 out_row_q;
   logic                                      beat_write;
   logic [CAL_BEAT_IDX_W-1:0]                 beat_index;

@@ -357,6 +357,13 @@ class ApbDriver:
         self.phase = 'idle'
         self.selected = True
 
+    @staticmethod
+    def waits(write, addr, strb=0xF):
+        """Wait states of an access: one in the spy window, unless its strobes refuse it."""
+        word = (addr - Regs.SPY_BUF(0)) // 4
+        in_window = addr & 3 == 0 and (0 <= word < 12 or addr == Regs.SPY_CMD)
+        return int(in_window and not (write and strb != 0xF))
+
 
 # =============================================================================
 # Environment
@@ -600,13 +607,19 @@ class Env:
         if ready is None:
             self.error('unknown pready in an access phase')
             return
+        # a transfer that waited out the reset release is not held to the count
+        waits = apb.waits(item['write'], item['addr'], item['strb'])
+        item['early'] = item.get('early', False) or early
         if ready != 1:
             item['waits'] += 1
-            spy_command = item['write'] and item['addr'] == Regs.SPY_CMD
-            if not early and not spy_command:
-                self.error('wait state on %s 0x%04x' % ('write' if item['write'] else 'read',
-                                                          item['addr']))
+            if not item['early'] and item['waits'] > waits:
+                self.error('wait state %d on %s 0x%04x' % (item['waits'], 'write' if item['write']
+                                                           else 'read', item['addr']))
             return
+        if not item['early'] and item['waits'] != waits:
+            self.error('%s 0x%04x completed after %d wait states, expected %d'
+                       % ('write' if item['write'] else 'read', item['addr'], item['waits'],
+                          waits))
         item['rdata'] = value_of(self.dut.prdata)
         item['slverr'] = value_of(self.dut.pslverr)
         item['cycle'] = cycle
@@ -725,7 +738,7 @@ class Env:
         holder = {}
 
         def hook(now):
-            if now == cycle - 1:
+            if now == cycle - 1 - self.apb.waits(write, addr):
                 holder['item'] = self.apb.submit(write, addr, data, check)
                 self.cycle_hooks.remove(hook)
         self.cycle_hooks.append(hook)

@@ -24,12 +24,13 @@ OUTPUT    = 'output'
 
 def schedule(env, cycle, addr, data, write=True):
     """Queue an access so that its access cycle is the given cycle."""
-    if cycle <= env.cycle + 1:
+    setup = cycle - 1 - env.apb.waits(write, addr)
+    if setup <= env.cycle:
         raise ValueError('cycle %d is too close to %d' % (cycle, env.cycle))
     holder = {'cycle': cycle}
 
     def hook(now):
-        if now == cycle - 1:
+        if now == setup:
             holder['item'] = env.apb.submit(write, addr, data)
             env.cycle_hooks.remove(hook)
     env.cycle_hooks.append(hook)
@@ -206,12 +207,14 @@ async def mode_episode(env, opmode, name, open_ram, open_late, close_ram, close_
     The opening probe is a read at x (taken) or x + 1 (refused), the closing probe
     a write at x2 (refused) or x2 + 1 (taken on the input RAM, refused on the output
     RAM while recorded frames are queued), and the output RAM is probed again at
-    the last beat b of the last recorded frame (refused) or at b + 1 (taken).
+    the last beat b of the last recorded frame (refused) or at b + 1 (taken). Each
+    COMMIT write ends at x - 3, which leaves room for the setup and wait state of a
+    probe at x.
     """
     await prepare_mode(env, opmode)
     words = await arm(env, open_ram)
     x = commit_pop(env, env.cycle + 30)
-    commit = schedule(env, x - 2, Regs.CTRL, env.ctrl | Regs.CTRL_COMMIT)
+    commit = schedule(env, x - 3, Regs.CTRL, env.ctrl | Regs.CTRL_COMMIT)
     opening = probe(env, '%s opening' % name, open_ram, x + open_late, open_late == 1, False,
                     words)
     await finish(env, commit)
@@ -224,7 +227,7 @@ async def mode_episode(env, opmode, name, open_ram, open_late, close_ram, close_
     await prepare_mode(env, Regs.OP_NORMAL)
     words = await arm(env, close_ram)
     x2 = commit_pop(env, env.cycle + 30)
-    commit = schedule(env, x2 - 2, Regs.CTRL, env.ctrl | Regs.CTRL_COMMIT)
+    commit = schedule(env, x2 - 3, Regs.CTRL, env.ctrl | Regs.CTRL_COMMIT)
     refused = close_ram == OUTPUT or not close_late
     closing = probe(env, '%s closing' % name, close_ram, x2 + close_late, refused, True, words)
     await finish(env, commit)
@@ -368,7 +371,8 @@ def known_rows(env, ram, avoid):
 async def freeze_episode(env, ram):
     """FREEZE set eight cycles after a pop t, so that the row write of t is over.
 
-    The CTRL write holds access cycle a, so the probes go to a - 2 and a + 2.
+    The CTRL write holds access cycle a and a probe waits one cycle, so the probes go to
+    a - 2 and a + 3.
     """
     words = await arm(env, ram)
     t = pop_at_or_after(env, env.cycle + 30)
@@ -378,7 +382,7 @@ async def freeze_episode(env, ram):
     inside = probe(env, 'freeze set inside', ram, a - 2, True, True, words, rows[0])
     env.ctrl |= Regs.CTRL_FREEZE
     freeze = schedule(env, a, Regs.CTRL, env.ctrl)
-    after = probe(env, 'freeze set after', ram, a + 2, ram == OUTPUT, True, words, rows[1])
+    after = probe(env, 'freeze set after', ram, a + 3, ram == OUTPUT, True, words, rows[1])
     await settle(env, inside)
     await finish(env, freeze)
     await settle(env, after)
@@ -404,7 +408,7 @@ async def freeze_episode(env, ram):
     before = probe(env, 'freeze cleared before', ram, a2 - 2, False, False, None, first)
     env.ctrl &= ~Regs.CTRL_FREEZE
     thaw = schedule(env, a2, Regs.CTRL, env.ctrl)
-    inside = probe(env, 'freeze cleared inside', ram, a2 + 2, True, False, None, second)
+    inside = probe(env, 'freeze cleared inside', ram, a2 + 3, True, False, None, second)
     await settle(env, before)
     await finish(env, thaw)
     await settle(env, inside)
