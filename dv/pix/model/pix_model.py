@@ -26,9 +26,11 @@ LAT_MIN        = 16
 LAT_MAX        = 511
 LAT_RESET      = 100
 MASK_WORDS     = PIX_PIXELS // 32
+FIFO_DEPTH     = 16
 COUNTER_MAX    = 0xFFFFFFFF
 ID_VALUE       = 0x50580100
 ALL_PIXELS     = (1 << PIX_PIXELS) - 1
+NEVER          = -(1 << 40)
 
 # A trigger is decided a fixed number of cycles after the cycle of its strobe,
 # somewhere from DECISION_MIN to DECISION_MAX, and a trailer taken in that
@@ -305,7 +307,8 @@ class PixModel:
         self.started = False
         self.last_applied = None
         self.queue = deque()
-        self.last_change = cycle if cycle is not None else 0
+        self.last_count = cycle if cycle is not None else 0
+        self.last_release = NEVER
 
         # crossing timing
         self.crossing = 0
@@ -347,6 +350,7 @@ class PixModel:
         self.started = True
         if kind != 'applied':
             self.err |= ERR_STROBE
+            self.last_count = cycle
             self.queue.append(('strobe_err', cycle))
         if kind == 'early':
             self.totals['ignored_strobes'] += 1
@@ -369,7 +373,8 @@ class PixModel:
         index = len(self.trailers)
         self.trailers.append(cycle)
         self.counters['events'] = min(self.counters['events'] + 1, COUNTER_MAX)
-        self.last_change = cycle
+        self.last_count = cycle
+        self.last_release = cycle
         if index < len(self.events):
             self.events[index].trailer_cycle = cycle
 
@@ -400,7 +405,6 @@ class PixModel:
         tick = number % TICKS
         self.crossing += 1
         self.totals['crossings'] += 1
-        self.last_change = cycle
 
         bcid = 0 if bcr else self.next_bcid
         self.next_bcid = (bcid + 1) % BCIDS
@@ -420,6 +424,7 @@ class PixModel:
             self.l1_count = 0
         event = None
         if requested:
+            self.last_count = cycle
             l1id = self.l1_count
             self.l1_count = (self.l1_count + 1) % L1IDS
             self._count('trig')
@@ -459,7 +464,10 @@ class PixModel:
         self._release(cycle)
 
         # expiry
-        for region, index in self.waiting.pop(expiry, ()):
+        expiring = self.waiting.pop(expiry, ())
+        if expiring:
+            self.last_release = cycle
+        for region, index in expiring:
             slot = self.regions[region][index]
             if event is not None:
                 slot.state = 'triggered'
@@ -535,6 +543,7 @@ class PixModel:
             self.waiting.setdefault(tick, []).append((region, index))
         self.pixels = active
         if lost_regions:
+            self.last_count = cycle
             self.totals['lost_regions'] += lost_regions
             self.totals['lost_pixels'] += lost_pixels
             self._count('hit_lost', lost_regions)
@@ -577,12 +586,42 @@ class PixModel:
     def waiting_slots(self):
         return sum(len(entries) for entries in self.waiting.values())
 
+    def _may_change(self, expiry_counts=True):
+        """Whether a crossing still queued can count, allocate or, with
+        expiry_counts, expire a slot."""
+        number = self.crossing
+        for item in self.queue:
+            if item[0] != 'crossing':
+                continue
+            trig, config = item[3], item[6]
+            ctrl, latency, start = config[0], config[1], config[6]
+            if trig and ctrl & CTRL_TRIG_EN:
+                return True
+            if ctrl & CTRL_ENABLE and (item[2] or start or self.inj_left):
+                return True
+            expiry = (number - latency) % TICKS
+            entry = self.ring[expiry]
+            if entry is not None and entry[3]:
+                return True
+            if expiry_counts and expiry in self.waiting:
+                return True
+            number += 1
+        return False
+
+    def quiet(self, cycle):
+        """Counters and ERR hold every event that the inputs so far give."""
+        return cycle - self.last_count >= SETTLE_CYCLES and not self._may_change(False)
+
     def idle(self, cycle):
         """STATUS.IDLE, or None while it may still change."""
-        if cycle - self.last_change < SETTLE_CYCLES or self.queue:
-            return None
-        if self.waiting or self.held_tags():
+        if self.held_tags():
             return False
+        if self._may_change():
+            return None
+        if self.waiting:
+            return False
+        if cycle - self.last_release < SETTLE_CYCLES:
+            return None
         return True
 
     def event_text(self, index):
@@ -591,9 +630,10 @@ class PixModel:
     # =========================================================================
     # Registers
     # =========================================================================
-    def apb_write(self, cycle, addr, data, strb=0xF):
+    def apb_write(self, cycle, addr, data, strb=0xF, seen=None):
         """A write completing in cycle. Returns pslverr, or None where the
-        outcome depends on internal timing."""
+        outcome depends on internal timing; seen, the pslverr on the bus, then
+        decides whether the write acted."""
         if addr not in MAPPED or strb != 0xF or addr in READ_ONLY:
             return True
         data &= 0xFFFFFFFF
@@ -605,9 +645,13 @@ class PixModel:
             if self.ctrl & CTRL_ENABLE or not LAT_MIN <= data <= LAT_MAX:
                 return True
             idle = self.idle(cycle)
-            if not idle:
-                return None if idle is None else True
+            if idle is False:
+                return True
+            if idle is None and seen is not False and seen != 0:
+                return None
             self.latency = data
+            if idle is None:
+                return None
         elif addr == ERR:
             self.err &= ~data & 7
         elif addr == IRQ_EN:
@@ -657,15 +701,16 @@ class PixModel:
             value = (mask >> (32 * self.mask_word)) & 0xFFFFFFFF
             self.mask_word = (self.mask_word + 1) % MASK_WORDS
             return False, value
-        quiet = self.idle(cycle) is not None
+        quiet = self.quiet(cycle)
         if addr == ERR:
             return False, self.err if quiet else None
         if addr in COUNTERS:
             return False, self.counters[COUNTERS[addr]] if quiet else None
         if addr == STATUS:
-            if not quiet:
+            idle = self.idle(cycle)
+            if idle is None or not quiet:
                 return False, None
-            return False, self.held_tags() | (STATUS_IDLE if self.idle(cycle) else 0)
+            return False, self.held_tags() | (STATUS_IDLE if idle else 0)
         if addr in (FIFO_LEVEL0, FIFO_LEVEL1):
             return False, 0 if quiet and not self.held_tags() else None
         return True, None
@@ -711,9 +756,9 @@ class PixBounds:
         for model in self.models:
             model.flush()
 
-    def apb_write(self, cycle, addr, data, strb=0xF):
-        result = self.late.apb_write(cycle, addr, data, strb)
-        other = self.early.apb_write(cycle, addr, data, strb)
+    def apb_write(self, cycle, addr, data, strb=0xF, seen=None):
+        result = self.late.apb_write(cycle, addr, data, strb, seen)
+        other = self.early.apb_write(cycle, addr, data, strb, seen)
         return result if result == other else None
 
     def apb_read(self, cycle, addr):
