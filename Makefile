@@ -386,6 +386,7 @@ pix-elab:
 pix-formal:
 	@mkdir -p $(BUILD)/pix/formal
 	sby -f --prefix $(BUILD)/pix/formal/vmt_pix_column_fifo formal/pix/vmt_pix_column_fifo.sby
+	sby -f --prefix $(BUILD)/pix/formal/vmt_pix_trigger formal/pix/vmt_pix_trigger.sby
 
 pix-test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/pix/model
