@@ -654,7 +654,7 @@ class Env:
 
     def scripted(self, hits=None, trig=(), bcr=(), ecr=(), background=True):
         """Crossing inputs by strobe index over the background traffic."""
-        hits = hits or {}
+        hits = {} if hits is None else hits
 
         def source(index):
             base = self.random_crossing(index) if background else ((), 0, 0, 0)
@@ -827,3 +827,78 @@ def random_triggers(seed, mean=1 / 40, burst_share=0.3):
 
 def flags_text(word):
     return flag_text(word & 0xF)
+
+
+# =============================================================================
+# Directed cases
+# =============================================================================
+
+def region_bits(col, row, pixels=range(4)):
+    """pix_hit bits of pixels p of region (col, row)."""
+    return [pm.pixel_bit(2 * row + p // 2, 2 * col + p % 2) for p in pixels]
+
+
+def region_record(tots):
+    """(region, record word) from {pix_hit bit: ToT} of one region."""
+    region = pm.PLACE[next(iter(tots))][0]
+    hit_map, values = 0, [0, 0, 0, 0]
+    for bit, tot in tots.items():
+        place, pixel = pm.PLACE[bit]
+        assert place == region, 'pixels of two regions in one record'
+        hit_map |= 1 << pixel
+        values[pixel] = tot
+    return region, pm.record_word(region, hit_map, values)
+
+
+def datasheet_words(tag, l1id, bcid, flags, records=()):
+    """Words of an event from (region, record) pairs in any order."""
+    ordered = [record for _, record in sorted(records, key=lambda pair: pm.ORDER[pair[0]])]
+    return pm.event_words(tag, l1id, bcid, flags, ordered)
+
+
+def keep_events(env):
+    """Keeps (model index, words, cycles) of every judged event in env.kept."""
+    env.kept = []
+    judge = env._judge
+
+    def keeping(index, words, cycles):
+        env.kept.append((index, words, cycles))
+        judge(index, words, cycles)
+    env._judge = keeping
+
+
+def expect_words(env, what, words, want):
+    if words == want:
+        return True
+    lines = ['%s differs' % what]
+    for k in range(max(len(words), len(want))):
+        seen = word_text(words[k]) if k < len(words) else 'none'
+        expected = word_text(want[k]) if k < len(want) else 'none'
+        if seen != expected:
+            lines.append('  word %d seen %s, expected %s' % (k, seen, expected))
+    env.error('\n'.join(lines))
+    return False
+
+
+def strobe_cycle(env, index):
+    """Cycle of regular strobe index, with no gap changed before it."""
+    return env.next_strobe + XING * (index - env.strobe_index)
+
+
+async def write_in(env, addr, data, cycle, check=True, strb=0xF):
+    """A write set up in cycle - 1, so that it completes in cycle."""
+    item = await env.write(addr, data, check=check, strb=strb, at=cycle - 1)
+    if item.get('cycle') != cycle:
+        env.error('write 0x%02x completed in cycle %s, not %d' % (addr, item.get('cycle'), cycle))
+    return item
+
+
+def level_log(env, name):
+    """Records the level of an output in every cycle, in a dict by cycle."""
+    log = {}
+    handle = env.h[name]
+
+    def hook(cycle):
+        log[cycle] = value_of(handle)
+    env.cycle_hooks.append(hook)
+    return log
