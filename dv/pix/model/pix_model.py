@@ -89,6 +89,9 @@ MAPPED        = (ID, CTRL, LATENCY, STATUS, FIFO_LEVEL0, FIFO_LEVEL1, ERR, IRQ_E
 # single expected value, because the change crosses the pipeline meanwhile.
 SETTLE_CYCLES = 40
 
+# STATUS.IDLE reads clear for this many cycles after a strobe with ENABLE set
+IDLE_HOLD     = 16
+
 
 # =============================================================================
 # Geometry
@@ -306,6 +309,7 @@ class PixModel:
         self.counters = {'trig': 0, 'refused': 0, 'events': 0, 'hit_lost': 0}
         self.started = False
         self.last_applied = None
+        self.enabled_strobes = deque(maxlen=3)
         self.queue = deque()
         self.last_count = cycle if cycle is not None else 0
         self.last_release = NEVER
@@ -348,6 +352,8 @@ class PixModel:
             elif gap > XING_CYCLES:
                 kind = 'late'
         self.started = True
+        if self.ctrl & CTRL_ENABLE:
+            self.enabled_strobes.append((cycle, kind))
         if kind != 'applied':
             self.err |= ERR_STROBE
             self.last_count = cycle
@@ -616,6 +622,14 @@ class PixModel:
         """STATUS.IDLE, or None while it may still change."""
         if self.held_tags():
             return False
+
+        # an access sees IDLE in its setup cycle, the one before cycle, and
+        # whether an ignored early strobe holds IDLE clear is not stated
+        ages = [(cycle - 1 - strobe, kind) for strobe, kind in self.enabled_strobes]
+        if any(1 <= age <= IDLE_HOLD and kind != 'early' for age, kind in ages):
+            return False
+        if any(age <= IDLE_HOLD for age, kind in ages):
+            return None
         if self._may_change():
             return None
         if self.waiting:
