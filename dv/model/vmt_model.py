@@ -218,6 +218,8 @@ class VmtModel:
         self.clear_slack = dict.fromkeys(COUNTER_NAMES, 0)
         self.unresolved = []
         self.snapshots = {}
+        self.snapshot_key = None
+        self.snapshot_last = None
 
         self.fifos = [deque() for _ in range(NUM_LANES)]
         self.lane_overflow = [False] * NUM_LANES
@@ -247,6 +249,7 @@ class VmtModel:
         self.input_recording = True
         self.frozen_at = None
         self.spy_busy = {}
+        self.spy_release_last = -1
         self.input_windows = deque()
         self.setup = cycle
 
@@ -751,6 +754,8 @@ class VmtModel:
         self.to_release.append(crossing)
 
         crossing.spy = recorded
+        if recorded:
+            self.spy_release_last = release
         if crossing.spy and not injected:
             self.spy_in_rows[ident] = crossing
 
@@ -970,7 +975,7 @@ class VmtModel:
         else:
             input_busy = False
         output_busy = ((opmode in (OP_SPY, OP_INJECT) and not self.freeze)
-                       or any(c.spy and c.release >= cycle for c in self.in_flight))
+                       or self.spy_release_last >= cycle)
         self.spy_busy[cycle] = (input_busy, output_busy)
         self.spy_busy.pop(cycle - SPY_HISTORY, None)
 
@@ -1033,29 +1038,42 @@ class VmtModel:
         return self.event_totals[name]
 
     def not_ready_lanes(self):
-        hunting = self.state in ('hunt', 'wait')
-        restart_id = self.cfg.restart_id
         mask = 0
-        for lane, fifo in enumerate(self.fifos):
-            if not fifo or (hunting and not is_marker(fifo[0], restart_id)):
-                mask |= 1 << lane
+        if self.state in ('hunt', 'wait'):
+            restart_id = self.cfg.restart_id
+            for lane, fifo in enumerate(self.fifos):
+                if not fifo or not is_marker(fifo[0], restart_id):
+                    mask |= 1 << lane
+        else:
+            for lane, fifo in enumerate(self.fifos):
+                if not fifo:
+                    mask |= 1 << lane
         return mask
 
     def _snapshot_registers(self, cycle):
-        counts = {}
-        totals = {}
-        for name in COUNTER_NAMES:
-            totals[name] = self._event_total(name)
-            low = max(totals[name] - self.counter_base[name], 0)
-            high = low + self.event_maybe[name] + self.clear_slack[name]
-            counts[name] = (min(low, COUNTER_MAX), min(high, COUNTER_MAX))
-        lane_err = 0
-        for lane in self.last_error_lanes:
-            lane_err |= 1 << lane
-        self.snapshots[cycle] = {'err': self.err, 'err_maybe': self.err_maybe,
-                                 'irq_en': self.irq_en, 'counts': counts, 'totals': totals,
-                                 'lane_err': lane_err,
-                                 'not_ready': self.not_ready_lanes()}
+        # Most cycles change no register state, so the last snapshot is shared
+        # until one of its inputs moves.
+        key = (self.err, self.err_maybe, self.irq_en, tuple(self.event_totals.values()),
+               self.counters['lost'], self.counters['recovery'], self.counters['late'],
+               tuple(self.counter_base.values()), tuple(self.event_maybe.values()),
+               tuple(self.clear_slack.values()), tuple(self.last_error_lanes),
+               self.not_ready_lanes())
+        if key != self.snapshot_key:
+            self.snapshot_key = key
+            counts = {}
+            totals = {}
+            for name in COUNTER_NAMES:
+                totals[name] = self._event_total(name)
+                low = max(totals[name] - self.counter_base[name], 0)
+                high = low + self.event_maybe[name] + self.clear_slack[name]
+                counts[name] = (min(low, COUNTER_MAX), min(high, COUNTER_MAX))
+            lane_err = 0
+            for lane in self.last_error_lanes:
+                lane_err |= 1 << lane
+            self.snapshot_last = {'err': self.err, 'err_maybe': self.err_maybe,
+                                  'irq_en': self.irq_en, 'counts': counts, 'totals': totals,
+                                  'lane_err': lane_err, 'not_ready': key[-1]}
+        self.snapshots[cycle] = self.snapshot_last
         self.snapshots.pop(cycle - SNAPSHOT_HISTORY, None)
 
     def _window(self, setup, since=None):

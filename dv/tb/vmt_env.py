@@ -52,6 +52,13 @@ class ApbDriver:
         self.current = None
         self.phase = 'idle'
         self.selected = True
+        self.driven = {}
+
+    def _set(self, dut, name, value):
+        # pins keep their value between transfers, so only changes are written
+        if self.driven.get(name) != value:
+            getattr(dut, name).value = value
+            self.driven[name] = value
 
     def submit(self, write, addr, data=0, check=True, strb=0xF):
         done = cocotb.triggers.Event()
@@ -66,19 +73,19 @@ class ApbDriver:
             self.phase = 'setup'
             item = self.current
             item['setup'] = cycle
-            dut.psel.value = 1
-            dut.penable.value = 0
-            dut.pwrite.value = int(item['write'])
-            dut.paddr.value = item['addr']
-            dut.pwdata.value = item['data'] if item['write'] else 0
-            dut.pstrb.value = item.get('strb', 0xF) if item['write'] else 0
-            dut.pprot.value = item.get('prot', 0)
+            self._set(dut, 'psel', 1)
+            self._set(dut, 'penable', 0)
+            self._set(dut, 'pwrite', int(item['write']))
+            self._set(dut, 'paddr', item['addr'])
+            self._set(dut, 'pwdata', item['data'] if item['write'] else 0)
+            self._set(dut, 'pstrb', item.get('strb', 0xF) if item['write'] else 0)
+            self._set(dut, 'pprot', item.get('prot', 0))
         elif self.phase == 'setup':
             self.phase = 'access'
-            dut.penable.value = 1
+            self._set(dut, 'penable', 1)
         elif self.phase == 'idle' and self.selected:
-            dut.psel.value = 0
-            dut.penable.value = 0
+            self._set(dut, 'psel', 0)
+            self._set(dut, 'penable', 0)
         self.selected = self.phase != 'idle'
 
     def sample(self, dut):
@@ -145,6 +152,8 @@ class Env:
         self.check_irq = False
         self.irq_checks = 0
         self.irq_levels = {}
+        self.dec_valid_pin = dut.dec_valid
+        self.req_valid_pin = dut.req_valid
         self.watch_crossings = _watch['crossings']
         _watch['crossings'] = 0
         _watch['env'] = self
@@ -163,7 +172,7 @@ class Env:
     # =========================================================================
     async def start(self, reset_cycles=8, settle=8):
         dut = self.dut
-        Clock(dut.clk, PERIOD_NS, unit='ns').start()
+        Clock(dut.clk, PERIOD_NS, unit='ns', impl='gpi').start()
         dut.rst_n.value = 0
         self.rst_value = 0
         dut.psel.value = 0
@@ -220,11 +229,21 @@ class Env:
     # =========================================================================
     async def _run(self):
         dut = self.dut
+        clock_fall = FallingEdge(dut.clk)
+        read_only = ReadOnly()
+        sec_valid = dut.sec_valid
+        sec_data = dut.sec_data
+        req_ready = dut.req_ready
+        rep_valid_pin = dut.rep_valid
+        rep_data_pin = dut.rep_data
+        lanes = self.lanes
+        responder = self.responder
         while True:
             self.cycle += 1
             cycle = self.cycle
-            for hook in list(self.cycle_hooks):
-                hook(cycle)
+            if self.cycle_hooks:
+                for hook in list(self.cycle_hooks):
+                    hook(cycle)
 
             # reset pin
             if self.pending_reset is not None:
@@ -232,51 +251,53 @@ class Env:
                 self.rst_value = self.pending_reset
                 if self.pending_reset == 0:
                     self.model.reset(cycle)
-                    self.responder.flush()
+                    responder.flush()
                     self.apb.abort()
                     self.last_word = None
                 self.pending_reset = None
             in_reset = self.rst_value == 0
 
             # section lanes
-            words = self.lanes.words(cycle)
+            words = lanes.words(cycle)
             if words and not in_reset:
                 valid = 0
                 data = 0
                 for lane, word in words.items():
                     valid |= 1 << lane
                     data |= word << (18 * lane)
-                dut.sec_valid.value = valid
-                dut.sec_data.value = data
+                sec_valid.value = valid
+                sec_data.value = data
                 self._sec_driven = True
             elif self._sec_driven:
-                dut.sec_valid.value = 0
+                sec_valid.value = 0
                 self._sec_driven = False
-            self.responder.update_ring(cycle)
+            responder.update_ring(cycle)
 
             # request ready and replies
-            ready = self.responder.ready(cycle)
-            dut.req_ready.value = ready
+            ready = responder.ready(cycle)
+            if ready != self._ready_driven:
+                req_ready.value = ready
+                self._ready_driven = ready
             if in_reset:
                 rep_valid, rep_data = 0, 0
             else:
-                rep_valid, rep_data = self.responder.drive(cycle)
+                rep_valid, rep_data = responder.drive(cycle)
             if rep_valid or self._rep_driven:
-                dut.rep_valid.value = rep_valid
-                dut.rep_data.value = rep_data
+                rep_valid_pin.value = rep_valid
+                rep_data_pin.value = rep_data
                 self._rep_driven = bool(rep_valid)
 
             self.apb.drive(dut, cycle)
 
-            await ReadOnly()
+            await read_only
             self._sample(cycle, words if not in_reset else {}, rep_valid, rep_data, ready, in_reset)
-            await FallingEdge(dut.clk)
+            await clock_fall
 
     def _sample(self, cycle, words, rep_valid, rep_data, ready, in_reset):
         dut = self.dut
         model = self.model
-        dec_valid = value_of(dut.dec_valid)
-        req_valid = value_of(dut.req_valid)
+        dec_valid = value_of(self.dec_valid_pin)
+        req_valid = value_of(self.req_valid_pin)
 
         if in_reset:
             self.reset_cycles += 1
@@ -293,9 +314,10 @@ class Env:
 
         for lane, word in words.items():
             model.lane_word(lane, word)
-        for lane in range(NUM_REQ_LANES):
-            if (rep_valid >> lane) & 1:
-                model.reply_beat(lane, (rep_data >> (32 * lane)) & 0xFFFFFFFF)
+        if rep_valid:
+            for lane in range(NUM_REQ_LANES):
+                if (rep_valid >> lane) & 1:
+                    model.reply_beat(lane, (rep_data >> (32 * lane)) & 0xFFFFFFFF)
 
         taken = []
         if req_valid:

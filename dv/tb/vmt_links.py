@@ -67,23 +67,28 @@ class LaneDriver:
     def _generate(self, serial):
         event = self.traffic.event(serial)
         hits = event.hits896()
+        start = self.serial_time(serial)
+        common_ident = self.front_end.fe_id(serial)
+        restart_id = self.front_end.restart_id
+        steady = (-self.jitter, self.jitter)
+        randint = self.rng.randint
         for lane in range(NUM_LANES):
             span = self.silent.get(lane)
             if span and span[0] <= serial <= span[1]:
                 continue
             fault = self.faults.get((lane, serial))
-            cycle = self.serial_time(serial) + self.phases[lane]
-            span = self.lane_jitter.get(lane, (-self.jitter, self.jitter))
+            cycle = start + self.phases[lane]
+            span = self.lane_jitter.get(lane, steady)
             low, high = span(serial) if callable(span) else span
-            cycle += self.rng.randint(low, high)
+            cycle += randint(low, high)
             if isinstance(fault, tuple) and fault[0] == 'early':
                 cycle -= fault[1]
-            ident = self.front_end.fe_id(serial)
-            for at, shift in self.lane_shift.get(lane, []):
+            ident = common_ident
+            for at, shift in self.lane_shift.get(lane, ()):
                 if serial >= at:
                     ident = (ident + shift) % 128
             word = ((hits >> (16 * lane)) & 0xFFFF) | ((ident & 1) << 16)
-            word |= int(ident == self.front_end.restart_id) << 17
+            word |= int(ident == restart_id) << 17
             if fault == 'flip0':
                 word ^= 1 << 16
             elif fault == 'flip1':
@@ -138,6 +143,7 @@ class Responder:
         self.backpressure = backpressure
         self.gap = gap
         self.ring = {}
+        self.ring_key = None
         self.queues = [[] for _ in range(NUM_REQ_LANES)]
         self.outgoing = [deque() for _ in range(NUM_REQ_LANES)]
         self.hold = {}
@@ -151,11 +157,17 @@ class Responder:
         self.outgoing = [deque() for _ in range(NUM_REQ_LANES)]
 
     def update_ring(self, cycle):
+        # the ring changes once a crossing, or when the front end restarts
         serial = self.lanes.serial_at(cycle)
-        if serial >= 0:
+        key = (serial, len(self.lanes.front_end.restarts))
+        if serial >= 0 and key != self.ring_key:
+            self.ring_key = key
             self.ring[self.lanes.front_end.fe_id(serial)] = serial
 
     def ready(self, cycle):
+        if not self.hold and not self.backpressure:
+            self.ready_value = 0xFF
+            return 0xFF
         value = 0
         for lane in range(NUM_REQ_LANES):
             span = self.hold.get(lane)

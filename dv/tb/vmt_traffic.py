@@ -57,6 +57,7 @@ class Traffic:
         self.seed = seed
         self.plan = plan or (lambda n: {'muons': (0, 3), 'noise': 0.01})
         self.cache = {}
+        self.centres = {}
 
     def event(self, serial):
         event = self.cache.get(serial)
@@ -85,10 +86,12 @@ class Traffic:
             self.muon(event, rng, rng.randrange(NUM_SECTORS))
         noise = knobs.get('noise', 0.0)
         if noise:
+            draw = rng.random
             for station in STATIONS:
+                width = 32 if LARGE[station] else 16
                 for sector in range(NUM_SECTORS):
-                    if rng.random() < noise:
-                        event.add(station, sector, 1 << rng.randrange(32 if LARGE[station] else 16))
+                    if draw() < noise:
+                        event.add(station, sector, 1 << rng.randrange(width))
         return event
 
     # =========================================================================
@@ -118,10 +121,16 @@ class Traffic:
         for sector in self.geom.m1win[seed]:
             if sector == 0xFF:
                 continue
-            for bit in range(32):
-                x, y, _ = pad_centre(self.geom.geo[sector], bit, True)
+            for bit, (x, y) in enumerate(self.m1_centres(sector)):
                 key = (abs(2 * x - target) + 4 * abs(y - y3), sector, bit)
                 if choice is None or key < choice:
                     choice = key
         if choice is not None and rng.random() < 0.9:
             event.add('M1', choice[1], 1 << choice[2])
+
+    def m1_centres(self, sector):
+        centres = self.centres.get(sector)
+        if centres is None:
+            centres = [pad_centre(self.geom.geo[sector], bit, True)[:2] for bit in range(32)]
+            self.centres[sector] = centres
+        return centres
