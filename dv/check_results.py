@@ -5,6 +5,7 @@
 # ============================================================================
 
 import argparse
+import re
 import sys
 import xml.etree.ElementTree as ET
 from pathlib import Path
@@ -22,11 +23,50 @@ def load_known(path):
     return known
 
 
+# make target of each kind of job, by the job's folder under the build folder
+JOB_TARGETS = (("cal/coverage/", "cal-coverage"), ("cal/mutants/", "cal-mutants"),
+               ("cal/", "cal-test"), ("coverage/", "coverage"), ("mutants/", "mutants"),
+               ("top/", "test-top"), ("unit/", "test-unit"))
+
+
+def job_times(build):
+    """Seconds of every timed job in a build folder, longest first."""
+    build = Path(build)
+    rows = []
+    for name in ("sim.seconds", "job.seconds"):
+        for stamp in build.rglob(name):
+            folder = stamp.parent.relative_to(build).as_posix()
+            # the copies of the mutant runs hold build folders of their own
+            if re.search(r"(^|/)mutants/[^/]+/", folder):
+                continue
+            rows.append((folder, stamp.read_text().strip()))
+    for stamp in build.rglob("*.outcome"):
+        folder = stamp.relative_to(build).with_suffix("").as_posix()
+        fields = stamp.read_text().split()
+        rows.append((folder, fields[1] if len(fields) > 1 else "-"))
+
+    table = []
+    for folder, seconds in rows:
+        target = next((name for prefix, name in JOB_TARGETS if (folder + "/").startswith(prefix)),
+                      folder.split("/")[0])
+        table.append((target, folder, int(seconds) if seconds.isdigit() else -1))
+    table.sort(key=lambda row: -row[2])
+    for target, folder, seconds in table:
+        print(f"{target:<14} {folder:<78} {seconds:>6}")
+    print(f"{len(table)} jobs")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("results", nargs="+")
+    parser.add_argument("results", nargs="*")
     parser.add_argument("--known", default="dv/known_issues.txt")
+    parser.add_argument("--times", metavar="BUILD", help="print the seconds of every job instead")
     args = parser.parse_args()
+    if args.times:
+        return job_times(args.times)
+    if not args.results:
+        parser.error("no results files given")
     known = load_known(args.known)
 
     passed, failed, known_failed, missing = 0, [], [], []

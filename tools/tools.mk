@@ -16,17 +16,19 @@ COCOTB_GPI  = $(shell cocotb-config --libpython);$(shell cocotb-config --pygpi-e
 # ----------------------------------------------------------------------------
 # cocotb run: $(1) build dir, $(2) file list, $(3) top, $(4) test module,
 # $(5) python path, $(6) seed. The simulator exits non-zero on a failed
-# assertion, so its code is kept beside the results.
+# assertion, so its code is kept beside the results, and the run's wall time
+# in seconds beside that.
 # ----------------------------------------------------------------------------
 define cocotb_run
 	@mkdir -p $(1)
-	@rm -f $(1)/results.xml
+	@rm -f $(1)/results.xml $(1)/sim.seconds
+	start=$$(date +%s); \
 	COCOTB_TEST_MODULES=$(4) COCOTB_TOPLEVEL=$(3) COCOTB_RANDOM_SEED=$(6) \
 	COCOTB_RESULTS_FILE=$(1)/results.xml PYTHONPATH=$(5) \
 	PYGPI_PYTHON_BIN=$(COCOTB_PY) GPI_USERS="$(COCOTB_GPI)" \
 	$(POPPY) sim --timescale 1ns/1ps -vpi $(COCOTB_VPI) -f $(2) --top $(3) \
 	  --two-state=random:$(6) --two-state-module $(3) > $(1)/sim.log 2>&1; \
-	  echo $$? > $(1)/sim.rc
+	  echo $$? > $(1)/sim.rc; echo $$(( $$(date +%s) - start )) > $(1)/sim.seconds
 endef
 
 # ----------------------------------------------------------------------------
