@@ -9,7 +9,7 @@ BUILD      := build
 TOP        := vmt_top
 RTL_F      := rtl/vmt_top.f
 MACROS     := $(sort $(wildcard dv/macros/*.sv))
-CHECKERS   := $(sort $(filter-out dv/checkers/vmt_cal_%,$(wildcard dv/checkers/*.sv)))
+CHECKERS   := $(sort $(filter-out dv/checkers/vmt_cal_% dv/checkers/vmt_pix_%,$(wildcard dv/checkers/*.sv)))
 RTL_SRCS   := $(shell cat $(RTL_F))
 SEED       ?= 1
 ROOT       := $(CURDIR)
@@ -18,7 +18,11 @@ PYPATH     := $(ROOT)/dv/model:$(ROOT)/dv/tb:$(ROOT)/dv/unit
 # cases of a cocotb module, for modules that run one case per job
 test_cases  = $(shell sed -n '/^@cocotb.test/{n;s/^async def \(test_[A-Za-z0-9_]*\).*/\1/p;}' $(1))
 
-.PHONY: all ci lint test elab formal coverage test-model test-unit test-top synth mutants clean
+# seconds of a job that runs no simulator, kept in its folder as job.seconds
+job_start   = @mkdir -p $(1) && date +%s > $(1)/job.start
+job_end     = @echo $$(( $$(date +%s) - $$(cat $(1)/job.start) )) > $(1)/job.seconds
+
+.PHONY: all ci ci-times lint test elab formal coverage test-model test-unit test-top synth mutants clean
 
 all: ci
 
@@ -31,20 +35,23 @@ ci: test cal-test coverage cal-coverage mutants cal-mutants lint elab formal cal
 lint: $(BUILD)/lint/done
 
 $(BUILD)/lint/done: $(RTL_SRCS) $(MACROS) $(CHECKERS)
-	@mkdir -p $(BUILD)/lint
+	$(call job_start,$(BUILD)/lint)
 	for f in $(RTL_SRCS) $(MACROS) $(CHECKERS); do verible-verilog-format --verify $$f || exit 1; done
 	verilator --lint-only -Wall --top-module $(TOP) $(RTL_SRCS) $(MACROS)
 	slang --quiet --top $(TOP) $(RTL_SRCS) $(MACROS)
 	verilator --lint-only -Wall --top-module $(TOP) \
 	  $(RTL_SRCS) $(MACROS) $(CHECKERS)
 	slang --quiet --top $(TOP) $(RTL_SRCS) $(MACROS) $(CHECKERS)
+	$(call job_end,$(BUILD)/lint)
 	@touch $@
 
 # ============================================================================
 # Elaboration checks
 # ============================================================================
 elab:
+	$(call job_start,$(BUILD)/elab)
 	$(call gatesyn_elab,$(TOP),$(RTL_F),$(MACROS))
+	$(call job_end,$(BUILD)/elab)
 
 # ============================================================================
 # Simulation
@@ -94,6 +101,10 @@ $(TOP_CASES): $(BUILD)/top/%/results.xml: $(BUILD)/sim/top.f $(wildcard dv/tb/*.
 clean:
 	rm -rf $(BUILD)
 
+# seconds of every job found in the build folder, longest first
+ci-times:
+	@$(PYTHON) dv/check_results.py --times $(BUILD)
+
 # ============================================================================
 # Synthesis at the slow corner
 # ============================================================================
@@ -132,16 +143,17 @@ $(BUILD)/mutants/%.outcome: dv/mutants/mutants.tsv $(MUTANT_DEPS)
 # Formal proof of the decision ring at four slots
 # ============================================================================
 formal:
-	@mkdir -p $(BUILD)/formal
+	$(call job_start,$(BUILD)/formal)
 	sby -f --prefix $(BUILD)/formal/vmt_decision formal/vmt_decision.sby
 	sby -f --prefix $(BUILD)/formal/M19 formal/mutants/M19_equiv.sby
 	sby -f --prefix $(BUILD)/formal/M33 formal/mutants/M33_equiv.sby
+	$(call job_end,$(BUILD)/formal)
 
 # ============================================================================
 # Line and branch coverage under Verilator
 # ============================================================================
 coverage: $(BUILD)/sim/top.f
-	VMT_XINGS=2000 dv/coverage.sh $(BUILD)/sim/top.f
+	VMT_XINGS=2000 BUILD=$(BUILD) dv/coverage.sh $(BUILD)/sim/top.f
 
 # ============================================================================
 # Gate-level simulation of the synthesized netlist

@@ -62,7 +62,7 @@ def case_outcome(result, case):
 def run_one(row, build):
     work = build / row["id"]
     shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", "build-*", ".git", "__pycache__"))
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     # the line is found by its text, nearest to where it was drawn
