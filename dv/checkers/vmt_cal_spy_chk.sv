@@ -182,4 +182,23 @@ module vmt_cal_spy_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       spy_regs_resp.err |-> !cmd_in_go && !cmd_out_go);
 
+  // In the cycle before a command is taken its error is the forecast of this
+  // unit's own busy terms, which must match them in the access cycle.
+  logic cmd_in_range;
+
+  assign cmd_in_range = regs_spy_req.data[16] ? (regs_spy_req.data[13:8] == '0) :
+      ((regs_spy_req.data[6:0] < 7'(CAL_IN_SPY_ROWS)) && (regs_spy_req.data[13:8] < 6'(CAL_LANES)));
+
+  a_input_forecast :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cmd_write && !regs_spy_req.data[16] && cmd_in_range |-> $past(
+      spy_regs_resp.err
+  ) == (row_write_q || fetch_q || fetch_data_q));
+
+  a_output_forecast :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cmd_write && regs_spy_req.data[16] && cmd_in_range |-> $past(
+      spy_regs_resp.err
+  ) == ((admitted_q != '0) || out_record_q));
+
 endmodule
