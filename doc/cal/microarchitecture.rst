@@ -685,11 +685,13 @@ The checks of ``vmt_cal_regs_chk`` are listed in the following table.
    Group               Checks
    ==================  ==========================================================
    APB                 ``pready`` only in an access cycle and never in reset,
-                       ``pslverr`` with ``pready``, no wait state but on a
-                       command write, STATUS and ERR reads with the values of
-                       the access cycle, spy request only in an access cycle,
+                       ``pslverr`` with ``pready``, no wait state on a register
+                       access and exactly one on a spy window access, STATUS
+                       and ERR reads with the values of the access cycle, spy
+                       request only in an access cycle after the wait state,
                        held until answered, issued once and completing the
-                       transfer with the spy's error
+                       transfer with the spy's decision, spy read data
+                       unchanged since the wait state
    commit and banks    bank flips only from a pending commit and clears it,
                        ready only with an empty standby that holds the shadow,
                        bank fields held while in flight, in-flight count bound
@@ -716,6 +718,8 @@ The checks of ``vmt_cal_spy_chk`` are listed in the following table.
                        its request
    recording           admission bits without overflow or underflow, six beats
                        written per admitted frame, nothing written while frozen
-   register window     commands refused while the datapath uses the RAM, and a
-                       refused command moves nothing
+   register window     commands refused while the datapath uses the RAM, a
+                       refused command moves nothing, and the busy forecast of
+                       the wait state equal to the row write, fetch and frame
+                       state of the access cycle
    ==================  ==========================================================
