@@ -32,12 +32,11 @@ ID_VALUE       = 0x50580100
 ALL_PIXELS     = (1 << PIX_PIXELS) - 1
 NEVER          = -(1 << 40)
 
-# A trigger is decided a fixed number of cycles after the cycle of its strobe,
-# somewhere from DECISION_MIN to DECISION_MAX, and a trailer taken in that
-# cycle or later still holds its tag for the decision. Unless a test has
-# measured the delay, a decision that the delay could change is ambiguous.
-DECISION_MIN   = 1
-DECISION_MAX   = 9
+# A trigger is judged on the tags held in the cycle of its strobe, so a trailer
+# taken in that cycle still holds its tag, and a model crossing can be worked
+# out as soon as its strobe is sampled.
+DECISION_DELAY = 0
+DECISION_MAX   = DECISION_DELAY
 
 # word types
 HEADER  = 1
@@ -278,13 +277,11 @@ class PixModel:
     """hold is 'early' when a triggered slot is free from the next strobe, 'late'
     when it stays taken until its event's trailer has been taken."""
 
-    def __init__(self, hold='late', decision_delay=None):
+    def __init__(self, hold='late'):
         self.hold = hold
-        self.decision_delay = decision_delay
         self.events = []
         self.trailers = []
         self.lost_log = []
-        self.ambiguous = []
         self.totals = {'crossings': 0, 'pixel_hits': 0, 'lost_pixels': 0, 'lost_regions': 0,
                        'triggers': 0, 'refused': 0, 'accepted': 0, 'ignored_strobes': 0,
                        'late_strobes': 0}
@@ -393,7 +390,7 @@ class PixModel:
                 self.strobe_err = True
                 queue.popleft()
                 continue
-            if item[1] + DECISION_MAX - 1 > now:
+            if item[1] + DECISION_DELAY - 1 > now:
                 return
             queue.popleft()
             self._crossing(*item[1:])
@@ -435,13 +432,7 @@ class PixModel:
             self.l1_count = (self.l1_count + 1) % L1IDS
             self._count('trig')
             self.totals['triggers'] += 1
-            if self.decision_delay is not None:
-                accept = self._held_at(cycle + self.decision_delay) < TAGS
-            else:
-                accept = self._held_at(cycle + DECISION_MAX) < TAGS
-                if accept != (self._held_at(cycle + DECISION_MIN) < TAGS):
-                    self.ambiguous.append(len(self.events))
-            if accept:
+            if self._held_at(cycle + DECISION_DELAY) < TAGS:
                 flags = 0
                 bcid_read = 0
                 if entry is not None:
@@ -676,9 +667,9 @@ class PixModel:
             self.inj_width = data & 0xF
             self.inj_trig = (data >> 8) & 1
         elif addr == INJ_CMD:
+            if self.armed or self.start_cycle == cycle:
+                return True
             if data & 1:
-                if self.armed or self.start_cycle == cycle:
-                    return True
                 self.armed = True
         elif addr == MASK_ADDR:
             self.mask_word = data & 0x7F
@@ -741,9 +732,9 @@ class PixBounds:
     """The early and late slot-hold models side by side. Every input goes to
     both, and an event is judged against the two predictions."""
 
-    def __init__(self, decision_delay=None):
-        self.early = PixModel('early', decision_delay)
-        self.late = PixModel('late', decision_delay)
+    def __init__(self):
+        self.early = PixModel('early')
+        self.late = PixModel('late')
         self.models = (self.late, self.early)
         self.split = 0
         self.split_events = []

@@ -19,9 +19,8 @@ class Bench:
     """Strobes every ten cycles; with drain set every trailer is taken in the
     cycle after its trigger's decision."""
 
-    def __init__(self, latency=16, hold='late', enable=True, trig_en=True, drain=True,
-                 decision_delay=None):
-        self.model = pm.PixModel(hold, decision_delay)
+    def __init__(self, latency=16, hold='late', enable=True, trig_en=True, drain=True):
+        self.model = pm.PixModel(hold)
         self.model.reset(0)
         self.cycle = START
         self.writes = 0
@@ -37,10 +36,10 @@ class Bench:
         self.cycle += gap
         self.writes = 0
         kind = self.model.strobe(self.cycle, hits, trig, bcr, ecr)
-        self.model.advance(self.cycle + pm.DECISION_MAX - 1)
+        self.model.advance(self.cycle)
         if self.drain:
             while self.model.pending():
-                self.model.trailer_taken(self.cycle + pm.DECISION_MAX)
+                self.model.trailer_taken(self.cycle + 1)
         return kind
 
     def idle(self, count):
@@ -261,21 +260,10 @@ def fill_tags(bench, trailer_offset):
 
 
 def test_trailer_against_tag_limit():
-    for delay in (pm.DECISION_MIN, 5, pm.DECISION_MAX):
-        for offset, accepted in ((-1, True), (0, False)):
-            bench = Bench(latency=16, drain=False, decision_delay=delay)
-            fill_tags(bench, delay + offset)
-            assert (len(bench.events) == 33) == accepted
-            assert not bench.model.ambiguous
-
-
-def test_tag_decision_ambiguous_without_delay():
-    for offset, accepted, ambiguous in ((0, True, False), (4, True, True),
-                                        (pm.DECISION_MAX, False, False)):
+    for offset, accepted in ((-2, True), (-1, True), (0, False), (3, False)):
         bench = Bench(latency=16, drain=False)
         fill_tags(bench, offset)
         assert (len(bench.events) == 33) == accepted
-        assert bool(bench.model.ambiguous) == ambiguous
 
 
 def test_refused_trigger_frees_slots():
@@ -497,7 +485,10 @@ def test_inj_cmd_in_start_strobe_cycle():
     bench.model.strobe(strobe)
     assert bench.model.apb_write(strobe, pm.INJ_CMD, 1) is True
     assert bench.model.apb_write(strobe + 1, pm.INJ_CMD, 1) is False
-    assert bench.model.apb_write(strobe + 2, pm.INJ_CMD, 0) is False
+    assert bench.model.apb_write(strobe + 2, pm.INJ_CMD, 0) is True
+    bench.model.strobe(strobe + 10)
+    assert bench.model.apb_write(strobe + 10, pm.INJ_CMD, 0) is True
+    assert bench.model.apb_write(strobe + 11, pm.INJ_CMD, 0) is False
 
 
 def test_datasheet_example():
@@ -541,6 +532,7 @@ def test_mask_window_and_err():
     assert model.apb_read(105, pm.MASK_DATA) == (False, 0)
     assert model.inject_mask == (0x8000_0001 << (32 * 127))
     model.apb_write(106, pm.MASK_ADDR, 3)
+    assert model.apb_write(106, pm.INJ_CMD, 0) is False
     assert model.apb_read(107, pm.MASK_DATA) == (False, 0xFFFF_FFFF)
     assert model.apb_write(108, pm.MASK_DATA, 0, strb=0x3) is True
     assert model.mask_word == 4

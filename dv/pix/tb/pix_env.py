@@ -142,16 +142,8 @@ class Env:
         self.errors = []
         self.max_errors = 20
         self.cycle_hooks = []
-        self.allow_ambiguous = False
         self.injecting = False
         self.trailers = 0
-
-        # inputs kept for a replay into a model with another setting, and the
-        # events held back for it
-        self.recording = False
-        self.record = []
-        self.holding = False
-        self.held_events = []
 
         # reset
         self.rst_value = 0
@@ -354,8 +346,6 @@ class Env:
             self.noise_high = bool(trig or bcr or ecr)
             if not in_reset and self.sample_from is not None and cycle >= self.sample_from:
                 kind = self.model.strobe(cycle, hits, trig, bcr, ecr)
-                if self.recording:
-                    self.record.append(('strobe', cycle, list(hits), trig, bcr, ecr))
                 self.strobes.append((cycle, kind))
                 if kind != 'early':
                     self.applied += 1
@@ -379,8 +369,6 @@ class Env:
     # =========================================================================
     def _enter_reset(self, cycle):
         self.model.reset(cycle)
-        if self.recording:
-            self.record.append(('reset', cycle))
         self.apb.abort()
         if self.current is not None:
             self.stats['cut_short'] += 1
@@ -437,23 +425,25 @@ class Env:
         item['rdata'] = value_of(self.h['prdata'])
         self.stats['apb'] += 1
         self.stats['apb_waits'] += item['waits']
-        early = self.release_cycle is not None and cycle < self.release_cycle + 3
-        if early:
+        # wait states: none, two or one when set up in the first two cycles
+        # after release, and up to 16 on a MASK_DATA read
+        release = self.release_cycle if self.release_cycle is not None else -10
+        waits = max(0, 2 - (item['setup'] - release))
+        if not item['write'] and item['addr'] == pm.MASK_DATA:
+            waits = None if item['waits'] <= 16 else 16
+        if cycle < release + 3:
             self.error('APB transfer completed in cycle %d, before release + 3' % cycle)
-        if item['waits'] > 16:
-            self.error('%d wait states on 0x%02x' % (item['waits'], item['addr']))
+        if waits is not None and item['waits'] != waits:
+            self.error('%d wait states on %s 0x%02x set up in cycle %d, expected %d'
+                       % (item['waits'], 'write' if item['write'] else 'read', item['addr'],
+                          item['setup'], waits))
         if item['write']:
             expected = self.model.apb_write(cycle, item['addr'], item['data'], item['strb'],
                                             item['slverr'])
-            if self.recording:
-                self.record.append(('write', cycle, item['addr'], item['data'], item['strb'],
-                                    item['slverr']))
             item['expected'] = (expected, None)
         else:
             expected, data = self.model.apb_read(cycle, item['addr'])
             item['expected'] = (expected, data)
-            if self.recording and item['addr'] == pm.MASK_DATA:
-                self.record.append(('read', cycle, item['addr']))
         kind = 'write' if item['write'] else 'read'
         if item['check']:
             slverr, data = item['expected']
@@ -558,8 +548,6 @@ class Env:
     def _trailer(self, cycle):
         self.trailers += 1
         self.model.trailer_taken(cycle)
-        if self.recording:
-            self.record.append(('trailer', cycle))
 
     # =========================================================================
     # Scoreboard
@@ -578,10 +566,7 @@ class Env:
                 return
             words, cycles = self.done.popleft()
             self.received += 1
-            if self.holding:
-                self.held_events.append((words, cycles))
-            else:
-                self._judge(index, words, cycles)
+            self._judge(index, words, cycles)
 
     def _judge(self, index, words, cycles):
         model = self.model
@@ -623,35 +608,6 @@ class Env:
             lines.append('  (the early slot-hold bound predicts another event too)')
         self.error('\n'.join(lines))
 
-    def replay(self, decision_delay):
-        """Feeds the recorded inputs to a model with a measured decision delay
-        and judges the held events against it."""
-        replica = PixBounds(decision_delay)
-        replica.reset(0)
-        for item in self.record:
-            kind = item[0]
-            if kind == 'strobe':
-                replica.strobe(*item[1:])
-            elif kind == 'write':
-                replica.apb_write(*item[1:])
-            elif kind == 'read':
-                replica.apb_read(*item[1:])
-            elif kind == 'trailer':
-                replica.trailer_taken(item[1])
-            elif kind == 'reset':
-                replica.reset(item[1])
-            replica.advance(item[1] - 1)
-        replica.flush()
-        live = self.model
-        self.model = replica
-        base = replica.late.first_event
-        for offset, (words, cycles) in enumerate(self.held_events):
-            self._judge(base + offset, words, cycles)
-        judged = len(self.held_events)
-        self.held_events = []
-        self.model = live
-        return replica, judged
-
     def scripted(self, hits=None, trig=(), bcr=(), ecr=(), background=True):
         """Crossing inputs by strobe index over the background traffic."""
         hits = {} if hits is None else hits
@@ -681,7 +637,7 @@ class Env:
         self.injecting = False
         self.ready.set(level=1)
         limit = limit or 20000 + 1100 * max(1, self._owed())
-        await self.cycles(pm.DECISION_MAX + 4 * XING)
+        await self.cycles(4 * XING)
         await self.wait_for(lambda: not self._owed() and not self.done and self.current is None
                             and not self.model.late.queue, limit, 'drained output')
         await self.cycles(pm.SETTLE_CYCLES + 2)
@@ -786,15 +742,7 @@ class Env:
         if self.traffic is not None:
             self.log.info('hit traffic %s' % self.traffic.counts)
 
-    def check_ambiguous(self):
-        for model in self.model.models:
-            if model.ambiguous and not self.allow_ambiguous:
-                self.error('%d trigger decisions depend on the unstated decision delay, first '
-                           'event %d' % (len(model.ambiguous), model.ambiguous[0]))
-                return
-
     def assert_clean(self):
-        self.check_ambiguous()
         if self.current is not None:
             self.error('event left open: %s' % word_text(self.current[0][0]))
         self.report()
