@@ -399,6 +399,7 @@ pix-formal:
 	@mkdir -p $(BUILD)/pix/formal
 	sby -f --prefix $(BUILD)/pix/formal/vmt_pix_column_fifo formal/pix/vmt_pix_column_fifo.sby
 	sby -f --prefix $(BUILD)/pix/formal/vmt_pix_trigger formal/pix/vmt_pix_trigger.sby
+	sby -f --prefix $(BUILD)/pix/formal/vmt_pix_region formal/pix/vmt_pix_region.sby
 
 pix-test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/pix/model
