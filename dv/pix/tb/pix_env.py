@@ -399,6 +399,11 @@ class Env:
         # the first cycles of the run come before any edge
         if self.first_reset and self.reset_cycles <= 2:
             return
+
+        # rst_n falls at this edge, and the outputs read here are still the
+        # ones before it
+        if self.reset_cycles == 1:
+            return
         valid, pready, irq = value_of(h['out_valid']), value_of(h['pready']), value_of(h['irq'])
         if valid != 0 or pready != 0 or irq != 0:
             self.error('in reset: out_valid %s pready %s irq %s' % (valid, pready, irq))
