@@ -1,0 +1,7 @@
+-GCOLUMN=3
+-GCORE_ROW=5
+rtl/pix/vmt_pix_pkg.sv
+rtl/pix/vmt_pix_region.sv
+rtl/pix/vmt_pix_core.sv
+dv/checkers/vmt_pix_region_chk.sv
+dv/checkers/vmt_pix_core_chk.sv
