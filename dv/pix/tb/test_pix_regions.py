@@ -1,6 +1,6 @@
 # =============================================================================
 # test_pix_regions.py
-# Region slots, lost hits and ToT at the top level
+# Region slots, lost hits and ToT rules
 # =============================================================================
 
 import cocotb
