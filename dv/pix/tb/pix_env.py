@@ -184,6 +184,7 @@ class Env:
                       'flags': [0, 0, 0, 0], 'lost_in_triggered': 0, 'lost_flagged': 0,
                       'apb': 0, 'apb_waits': 0, 'cut_short': 0, 'injections': 0}
         self.wall_start = None
+        self.cpu_start = None
 
     def error(self, text):
         self.errors.append('cycle %d: %s' % (self.cycle, text))
@@ -201,6 +202,7 @@ class Env:
             h[name].value = 0
         Clock(h['clk'], PERIOD_NS, unit='ns').start()
         self.wall_start = time.time()
+        self.cpu_start = time.process_time()
         cocotb.start_soon(self._run())
         await self.cycles(reset_cycles)
         self.release_reset()
@@ -733,17 +735,22 @@ class Env:
     # Results
     # =========================================================================
     def speed(self):
+        """Cycles a second of wall time and of the simulator's own processor
+        time, which the load of the machine does not change."""
         wall = time.time() - self.wall_start if self.wall_start else 0.0
-        return self.cycle / wall if wall > 0 else 0.0, wall
+        cpu = time.process_time() - self.cpu_start if self.cpu_start is not None else 0.0
+        return (self.cycle / wall if wall > 0 else 0.0, wall,
+                self.cycle / cpu if cpu > 0 else 0.0)
 
     def report(self):
-        rate, wall = self.speed()
+        rate, wall, cpu_rate = self.speed()
         totals = self.model.late.totals
         stats = dict(self.stats)
         stats['flags'] = ' '.join('%s %d' % (name, count)
                                   for name, count in zip(pm.FLAG_NAMES, self.stats['flags']))
-        self.log.info('cycles %d in %.0f s (%.0f cycles/s), strobes %d applied, model %s, %s'
-                      % (self.cycle, wall, rate, self.applied, totals, stats))
+        self.log.info('cycles %d in %.0f s (%.0f cycles/s, %.0f cycles per processor second), '
+                      'strobes %d applied, model %s, %s'
+                      % (self.cycle, wall, rate, cpu_rate, self.applied, totals, stats))
         if self.traffic is not None:
             self.log.info('hit traffic %s' % self.traffic.counts)
 

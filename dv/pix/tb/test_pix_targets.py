@@ -33,19 +33,24 @@ async def exact_target(dut, seed, latency):
     start_runs(env, crossings)
     cocotb.start_soon(env.injections(seed + 5, 400))
     await env.crossings(crossings)
+
+    # the last injection trigger comes L crossings after its start
+    env.injecting = False
+    await env.crossings(latency + 4)
     await env.drain()
     await env.check_counters()
 
     totals = env.model.late.totals
     stats = env.stats
-    rate, wall = env.speed()
+    rate, _, cpu_rate = env.speed()
     env.log.info('target: L=%d, %d crossings, %d triggers, %d accepted, %d refused, %d events '
                  'received, %d equal bit for bit, %d within the slot-hold bounds, %d differing, '
-                 '%d records, %d injections, %d pixel hits, %d lost, %.0f cycles/s'
+                 '%d records, %d injections, %d pixel hits, %d lost, %.0f cycles/s '
+                 '(%.0f per processor second)'
                  % (latency, crossings, totals['triggers'], totals['accepted'],
                     totals['refused'], stats['events'], stats['exact'], stats['bound'],
                     stats['bad'], stats['records'], stats['injections'], totals['pixel_hits'],
-                    totals['lost_pixels'], rate))
+                    totals['lost_pixels'], rate, cpu_rate))
     assert stats['events'] == totals['accepted'], 'events and accepted triggers differ'
     assert stats['exact'] + stats['bound'] == stats['events'] and stats['bad'] == 0
     assert totals['accepted'] >= crossings // 60, 'too few triggers for the target'
