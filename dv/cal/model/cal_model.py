@@ -252,6 +252,11 @@ class CalModel:
             return
         self.arrivals.append((lane, word))
 
+    def lane_words(self, cycle, words):
+        """Every lane word of one cycle, from a dict of lane and word."""
+        if not self.in_reset:
+            self.arrivals.extend(words.items())
+
     @property
     def bank(self):
         return self.banks[self.active]

@@ -6,6 +6,7 @@
 import math
 import os
 import random
+from bisect import insort
 from collections import deque
 
 import cocotb
@@ -243,6 +244,7 @@ class LaneDriver:
         self.silent = {}
         self.lane_jitter = {}
         self.schedule = {}
+        self.queued = [[] for _ in range(NUM_LANES)]
         self.next_serial = 0
         self.sent = {}
 
@@ -288,6 +290,7 @@ class LaneDriver:
         while lane in self.schedule.get(cycle, {}):
             cycle += 1
         self.schedule.setdefault(cycle, {})[lane] = word
+        insort(self.queued[lane], (cycle, word))
         return cycle
 
     def words(self, cycle):
@@ -295,6 +298,18 @@ class LaneDriver:
             self._generate(self.next_serial)
             self.next_serial += 1
         return self.schedule.pop(cycle, None) or {}
+
+    def next_words(self, cycle):
+        """The next word of every lane that has one, taken in this cycle or later."""
+        upcoming = {}
+        for lane, queue in enumerate(self.queued):
+            done = 0
+            while done < len(queue) and queue[done][0] < cycle:
+                done += 1
+            del queue[:done]
+            if queue:
+                upcoming[lane] = queue[0][1]
+        return upcoming
 
     def serial_at(self, cycle):
         return (cycle - self.base) // CROSSING
@@ -392,9 +407,21 @@ class Env:
         self.first_reset = True
         self.release_cycle = None
         self.trace_apb = bool(os.environ.get('CAL_TRACE_APB'))
-        self.lane_bus = 0
+        self.lane_slots = [0] * NUM_LANES
         self.lane_driven = False
         self.ctrl = 0
+
+        # port handles, looked up once
+        self.rst_n = dut.rst_n
+        self.lane_valid = dut.lane_valid
+        self.lane_data = dut.lane_data
+        self.frm_valid = dut.frm_valid
+        self.frm_first = dut.frm_first
+        self.frm_data = dut.frm_data
+        self.irq = dut.irq
+        self.pready = dut.pready
+        self.falling = FallingEdge(dut.clk)
+        self.read_only = ReadOnly()
 
         # frame sink
         self.frames = []
@@ -439,7 +466,7 @@ class Env:
                             ('pwdata', 0), ('pstrb', 0), ('pprot', 0), ('lane_valid', 0),
                             ('lane_data', 0)):
             getattr(dut, name).value = value
-        Clock(dut.clk, PERIOD_NS, unit='ns').start()
+        Clock(dut.clk, PERIOD_NS, unit='ns', impl='gpi').start()
         await FallingEdge(dut.clk)
         cocotb.start_soon(self._run())
         cocotb.start_soon(self._watchdog())
@@ -454,12 +481,14 @@ class Env:
         self.pending_reset = 1
 
     async def cycles(self, count):
+        falling = self.falling
         for _ in range(count):
-            await FallingEdge(self.dut.clk)
+            await falling
 
     async def until(self, cycle):
+        falling = self.falling
         while self.cycle < cycle:
-            await FallingEdge(self.dut.clk)
+            await falling
 
     # =========================================================================
     # Cycle watchdog
@@ -494,7 +523,7 @@ class Env:
             if self.pending_reset is not None:
                 value = self.pending_reset
                 self.pending_reset = None
-                dut.rst_n.value = value
+                self.rst_n.value = value
                 if value == 0 and self.rst_value == 1:
                     self.model.reset(cycle)
                     self.apb.abort()
@@ -513,18 +542,18 @@ class Env:
             # tower lanes keep running through reset
             words = self.lanes.words(cycle)
             if words:
+                slots = self.lane_slots
                 valid = 0
-                bus = self.lane_bus
+                stale = False
                 for lane, word in words.items():
                     valid |= 1 << lane
-                    shift = LANE_BITS * lane
-                    bus = (bus & ~(((1 << LANE_BITS) - 1) << shift)) | (word << shift)
-                self.lane_bus = bus
-                dut.lane_data.value = bus
-                dut.lane_valid.value = valid
+                    stale = stale or slots[lane] != word
+                if stale:
+                    self._load_lanes(cycle)
+                self.lane_valid.value = valid
                 self.lane_driven = True
             elif self.lane_driven:
-                dut.lane_valid.value = 0
+                self.lane_valid.value = 0
                 self.lane_driven = False
 
             # APB
@@ -533,9 +562,30 @@ class Env:
             else:
                 self.apb.drive(dut, cycle)
 
-            await ReadOnly()
+            await self.read_only
             self._sample(cycle, words, in_reset)
-            await FallingEdge(dut.clk)
+
+            # A failed run gains nothing by going on, and a broken frame port would hold
+            # it until the watchdog, so the run ends once the error log is full.
+            if len(self.errors) > self.max_errors:
+                raise AssertionError('%d errors by cycle %d, first: %s'
+                                     % (len(self.errors), cycle, self.errors[0]))
+            await self.falling
+
+    def _load_lanes(self, cycle):
+        """Puts the next word of every lane on lane_data.
+
+        A write of the whole lane bus costs the simulator more than the rest of a cycle,
+        and a lane's bits count only with its valid, so each write loads every lane at
+        once and the bus is written about once a crossing.
+        """
+        slots = self.lane_slots
+        for lane, word in self.lanes.next_words(cycle).items():
+            slots[lane] = word
+        bus = 0
+        for word in reversed(slots):
+            bus = (bus << LANE_BITS) | word
+        self.lane_data.value = bus
 
     def _probe_apb(self, cycle):
         """In reset a read of ID is held in its access phase, which must not complete."""
@@ -547,13 +597,14 @@ class Env:
         self.apb.selected = True
 
     def _sample(self, cycle, words, in_reset):
-        dut = self.dut
         model = self.model
-        valid = value_of(dut.frm_valid)
-        first = value_of(dut.frm_first)
-        data = value_of(dut.frm_data)
-        irq = value_of(dut.irq)
-        ready = value_of(dut.pready)
+        valid = value_of(self.frm_valid)
+        first = value_of(self.frm_first)
+        irq = value_of(self.irq)
+
+        # frm_data only with a beat, pready only where it is checked
+        data = value_of(self.frm_data) if valid != 0 else 0
+        ready = value_of(self.pready) if in_reset or self.apb.phase == 'access' else None
 
         if in_reset:
             self.reset_cycles += 1
@@ -577,8 +628,8 @@ class Env:
             self.error('unknown value on irq')
 
         # lane words before APB, as both land in this cycle
-        for lane, word in words.items():
-            model.lane_word(cycle, lane, word)
+        if words:
+            model.lane_words(cycle, words)
         self._sample_apb(cycle, ready)
 
         expected = model.step(cycle)

@@ -4,6 +4,7 @@
 # =============================================================================
 
 import random
+from itertools import chain
 
 SIZE       = 24
 FULL_SCALE = 255
@@ -55,7 +56,18 @@ def pack_patch(patch, flag0=0, flag1=0):
 
 def lane_words(grid):
     """Tower bits of every lane, flags clear."""
-    return [pack_patch(lane_patch(grid, lane)) for lane in range(NUM_LANES)]
+    words = []
+    for row in range(0, SIZE, 4):
+        rows = grid[row:row + 4]
+        for column in range(0, SIZE, 4):
+            patch = list(chain.from_iterable(chain.from_iterable(line[column:column + 4]
+                                                                 for line in rows)))
+            # a value past 8 bits is masked as pack_patch does
+            try:
+                words.append(int.from_bytes(bytes(patch), 'little'))
+            except ValueError:
+                words.append(pack_patch(lane_patch(grid, len(words))))
+    return words
 
 
 def is_core_lane(lane):
@@ -72,10 +84,15 @@ HALO_LANES = [lane for lane in range(NUM_LANES) if not is_core_lane(lane)]
 # =============================================================================
 
 def noise(grid, rng, density, level=6):
-    for i in range(SIZE):
+    draw = rng.random
+    pick = rng.randint
+    for row in grid:
         for j in range(SIZE):
-            if rng.random() < density:
-                add(grid, i, j, rng.randint(0, level), rng.randint(0, level))
+            if draw() < density:
+                energy_e = pick(0, level)
+                energy_h = pick(0, level)
+                old_e, old_h = row[j]
+                row[j] = (min(FULL_SCALE, old_e + energy_e), min(FULL_SCALE, old_h + energy_h))
 
 
 def em_shower(grid, rng, i, j, energy=None, hadronic=None):
@@ -203,7 +220,7 @@ class Towers:
             knobs['custom'](grid, rng)
             return grid
         self._random(grid, rng, knobs)
-        if any(FULL_SCALE in tower for row in grid for tower in row):
+        if FULL_SCALE in tuple(chain.from_iterable(chain.from_iterable(grid))):
             self.counts['saturated'] += 1
         return grid
 
