@@ -54,35 +54,39 @@ module vmt_pix_core
   // ==========================================================================
   // Broadcast and sample stage
   // ==========================================================================
-  pix_bcast_t                                                    bcast_q;
-  pix_bcast_t                                                    region_bcast;
-  logic                                                          strobe_q;
-  logic                                                          mask_write_q;
-  logic                                                          mask_read_q;
+  // Each row of regions has its own copy of the broadcast register, which
+  // keeps the fan-out of the expiry tick and mask word to four regions.
+  pix_bcast_t [               SIDE-1:0]                          bcast_q;
+  pix_bcast_t [               SIDE-1:0]                          row_bcast;
+  logic       [               SIDE-1:0]                          strobe_q;
+  logic       [               SIDE-1:0]                          mask_write_q;
+  logic       [               SIDE-1:0]                          mask_read_q;
   logic       [PIX_CORE_PIXEL_SIDE-1:0][PIX_CORE_PIXEL_SIDE-1:0] sample_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      strobe_q     <= 1'b0;
-      mask_write_q <= 1'b0;
-      mask_read_q  <= 1'b0;
+      strobe_q     <= '0;
+      mask_write_q <= '0;
+      mask_read_q  <= '0;
     end else begin
-      strobe_q     <= column_core_bcast.strobe.strobe;
-      mask_write_q <= column_core_bcast.mask.write;
-      mask_read_q  <= column_core_bcast.mask.read;
+      strobe_q     <= {SIDE{column_core_bcast.strobe.strobe}};
+      mask_write_q <= {SIDE{column_core_bcast.mask.write}};
+      mask_read_q  <= {SIDE{column_core_bcast.mask.read}};
     end
   end
 
   always_ff @(posedge clk) begin
-    bcast_q  <= column_core_bcast;
+    bcast_q  <= {SIDE{column_core_bcast}};
     sample_q <= column_core_sample;
   end
 
   always_comb begin
-    region_bcast               = bcast_q;
-    region_bcast.strobe.strobe = strobe_q;
-    region_bcast.mask.write    = mask_write_q;
-    region_bcast.mask.read     = mask_read_q;
+    for (int row = 0; row < SIDE; row++) begin
+      row_bcast[row]               = bcast_q[row];
+      row_bcast[row].strobe.strobe = strobe_q[row];
+      row_bcast[row].mask.write    = mask_write_q[row];
+      row_bcast[row].mask.read     = mask_read_q[row];
+    end
   end
 
   // ==========================================================================
@@ -90,6 +94,7 @@ module vmt_pix_core
   // ==========================================================================
   logic                                               read_valid;
   logic        [PIX_TAG_W-1:0]                        read_tag;
+  logic        [PIX_TAG_W-1:0]                        region_tag_q;
   logic        [  REGIONS-1:0]                        grant_q;
   logic        [  REGIONS-1:0]                        region_req;
   pix_record_t [  REGIONS-1:0]                        region_record;
@@ -114,9 +119,9 @@ module vmt_pix_core
         .clk                    (clk),
         .rst_n                  (rst_n),
         .core_region_sample     (sample),
-        .core_region_bcast      (region_bcast),
+        .core_region_bcast      (row_bcast[k/SIDE]),
         .core_region_read_valid (read_valid),
-        .core_region_read_tag   (read_tag),
+        .core_region_read_tag   (region_tag_q),
         .core_region_grant      (grant_q[k]),
         .region_core_req        (region_req[k]),
         .region_core_record     (region_record[k]),
@@ -147,15 +152,15 @@ module vmt_pix_core
       strobe_s1     <= 1'b0;
       count_valid_q <= 1'b0;
     end else begin
-      strobe_s1     <= strobe_q;
+      strobe_s1     <= strobe_q[0];
       count_valid_q <= strobe_s1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (strobe_q) begin
-      accept_s1 <= bcast_q.strobe.accept;
-      tag_s1    <= bcast_q.strobe.tag;
+    if (strobe_q[0]) begin
+      accept_s1 <= bcast_q[0].strobe.accept;
+      tag_s1    <= bcast_q[0].strobe.tag;
     end
   end
 
@@ -223,7 +228,6 @@ module vmt_pix_core
   // next cycle.
   logic [PIX_TAG_PTR_W-1:0] open_q;
   logic [PIX_TAG_PTR_W-1:0] read_ptr_q;
-  logic [PIX_TAG_PTR_W-1:0] window;
   logic [PIX_TAG_PTR_W-1:0] read_ptr_next;
   logic                     move;
 
@@ -235,25 +239,66 @@ module vmt_pix_core
     end
   end
 
-  assign window     = open_q - read_ptr_q;
-  assign read_valid = window != '0;
+  assign read_valid = open_q != read_ptr_q;
   assign read_tag   = read_ptr_q[PIX_TAG_W-1:0];
   assign move       = read_valid && remaining == '0;
 
+  // The step looks for the first pending tag after the pointer's tag, first
+  // above it in this lap and then from tag 0 in the next, so it needs no
+  // adder on the pointer.
+  logic [PIX_TAG_W-1:0] open_tag;
+  logic [ PIX_TAGS-1:0] above_read;
+  logic [ PIX_TAGS-1:0] below_open;
+  logic [ PIX_TAGS-1:0] in_window;
+  logic [ PIX_TAGS-1:0] ahead_this_lap;
+  logic [ PIX_TAGS-1:0] ahead_next_lap;
+  logic [PIX_TAG_W-1:0] this_lap_tag;
+  logic [PIX_TAG_W-1:0] next_lap_tag;
+
+  assign open_tag = open_q[PIX_TAG_W-1:0];
+
   always_comb begin
-    read_ptr_next = open_q;
-    for (int d = PIX_TAGS - 1; d > 0; d--) begin
-      if (PIX_TAG_PTR_W'(d) < window && tag_pending[read_tag+PIX_TAG_W'(d)]) begin
-        read_ptr_next = read_ptr_q + PIX_TAG_PTR_W'(d);
+    for (int t = 0; t < PIX_TAGS; t++) begin
+      above_read[t] = PIX_TAG_W'(t) > read_tag;
+      below_open[t] = PIX_TAG_W'(t) < open_tag;
+    end
+  end
+
+  assign in_window = (open_tag > read_tag) ? above_read & below_open : above_read | below_open;
+  assign ahead_this_lap = tag_pending & in_window & above_read;
+  assign ahead_next_lap = tag_pending & in_window & ~above_read;
+
+  always_comb begin
+    this_lap_tag = '0;
+    next_lap_tag = '0;
+    for (int t = PIX_TAGS - 1; t >= 0; t--) begin
+      if (ahead_this_lap[t]) begin
+        this_lap_tag = PIX_TAG_W'(t);
+      end
+      if (ahead_next_lap[t]) begin
+        next_lap_tag = PIX_TAG_W'(t);
       end
     end
   end
 
+  always_comb begin
+    read_ptr_next = open_q;
+    if (ahead_this_lap != '0) begin
+      read_ptr_next = {read_ptr_q[PIX_TAG_W], this_lap_tag};
+    end else if (ahead_next_lap != '0) begin
+      read_ptr_next = {!read_ptr_q[PIX_TAG_W], next_lap_tag};
+    end
+  end
+
+  // The regions compare against a copy of the pointer's tag, which keeps
+  // their load off the pointer's own step.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_ptr_q <= '0;
+      read_ptr_q   <= '0;
+      region_tag_q <= '0;
     end else if (move) begin
-      read_ptr_q <= read_ptr_next;
+      read_ptr_q   <= read_ptr_next;
+      region_tag_q <= read_ptr_next[PIX_TAG_W-1:0];
     end
   end
 
@@ -369,9 +414,10 @@ module vmt_pix_core
     mask_word = '0;
     for (int k = 0; k < REGIONS; k++) begin
       for (int p = 0; p < PIX_REGION_PIXELS; p++) begin
-        if (bcast_q.mask.word == PIX_MASK_WORD_W'(pixel_number(k, p) / PIX_APB_DATA_W)) begin
+        if (bcast_q[0].mask.word == PIX_MASK_WORD_W'(pixel_number(k, p) / PIX_APB_DATA_W)) begin
           mask_word[MASK_BIT_W'(pixel_number(k, p)%PIX_APB_DATA_W)] =
-              (bcast_q.mask.select == PIX_MASK_ENABLE) ? region_enable[k][p] : region_inject[k][p];
+              (bcast_q[0].mask.select == PIX_MASK_ENABLE) ? region_enable[k][p] :
+              region_inject[k][p];
         end
       end
     end
@@ -381,12 +427,12 @@ module vmt_pix_core
     if (!rst_n) begin
       mask_valid_q <= 1'b0;
     end else begin
-      mask_valid_q <= mask_read_q;
+      mask_valid_q <= mask_read_q[0];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (mask_read_q) begin
+    if (mask_read_q[0]) begin
       mask_data_q <= mask_word;
     end
   end
