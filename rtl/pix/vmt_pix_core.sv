@@ -3,12 +3,6 @@
 // Sixteen regions, tag counts and region-ordered grants
 // ============================================================================
 
-// column_core_sample is [row in core][column in core]. A strobe or mask
-// command on column_core_bcast reaches the regions one cycle later. The
-// counts of that strobe leave on core_column_count three cycles after it
-// arrived, and a mask read returns on core_column_mask two cycles after it
-// arrived. core_column_head is a queue head taken by column_core_pop in the
-// cycle both are high.
 module vmt_pix_core
   import vmt_pix_pkg::*;
 #(
@@ -17,13 +11,18 @@ module vmt_pix_core
 ) (
     input  logic                                                               clk,
     input  logic                                                               rst_n,
+    // [row in core][column in core]
     input  logic            [PIX_CORE_PIXEL_SIDE-1:0][PIX_CORE_PIXEL_SIDE-1:0] column_core_sample,
+    // reaches the regions one cycle later
     input  pix_bcast_t                                                         column_core_bcast,
     input  logic            [      PIX_TAG_PTR_W-1:0]                          column_core_open,
+    // three cycles after the strobe arrives
     output pix_core_count_t                                                    core_column_count,
     output logic                                                               core_column_busy,
+    // taken in a cycle where the pop and the head's valid are both high
     output pix_core_head_t                                                     core_column_head,
     input  logic                                                               column_core_pop,
+    // two cycles after the read command arrives
     output pix_mask_rd_t                                                       core_column_mask
 );
 

@@ -3,12 +3,6 @@
 // Four pixels, their ToT and eight hit slots
 // ============================================================================
 
-// A strobe is applied in the cycle where core_region_bcast.strobe.strobe is
-// high; region_core_triggered and region_core_lost give its result from the
-// next cycle until the next strobe. A grant is taken in the cycle it is high:
-// the record of the slot with the requested tag is shown in that cycle and
-// the slot is free from the next one, so the request falls one cycle after
-// the grant.
 module vmt_pix_region
   import vmt_pix_pkg::*;
 #(
@@ -21,9 +15,12 @@ module vmt_pix_region
     input  pix_bcast_t                          core_region_bcast,
     input  logic                                core_region_read_valid,
     input  logic        [        PIX_TAG_W-1:0] core_region_read_tag,
+    // The record of a grant is shown in the grant cycle and its slot is free
+    // from the next, so the request falls one cycle after the grant.
     input  logic                                core_region_grant,
     output logic                                region_core_req,
     output pix_record_t                         region_core_record,
+    // result of the last applied strobe, from the cycle after it
     output logic                                region_core_triggered,
     output logic                                region_core_lost,
     output logic                                region_core_busy,
