@@ -26,8 +26,13 @@ job_end     = @echo $$(( $$(date +%s) - $$(cat $(1)/job.start) )) > $(1)/job.sec
 
 all: ci
 
-# The longest jobs come first, so that make -j starts them early.
-ci: test cal-test coverage cal-coverage mutants cal-mutants lint elab formal cal-ci
+# The longest jobs come first, so that make -j starts them early: the long
+# cases of both blocks, the coverage builds, the other tests, the mutants and
+# last the jobs that run no simulator. The long cases are named by variables
+# further down, hence the second expansion.
+.SECONDEXPANSION:
+ci: $$(TOP_LONG) $$(CAL_CASES) coverage cal-coverage test cal-test mutants cal-mutants \
+    formal lint elab cal-ci
 
 # ============================================================================
 # Lint
@@ -65,7 +70,11 @@ UNIT_BENCHES := ident track gather counter
 TOP_TESTS    := $(basename $(notdir $(sort $(wildcard dv/tb/test_top_*.py))))
 TOP_SPLIT    := test_top_targets test_top_recovery test_top_review
 TOP_CASES    := $(foreach t,$(TOP_SPLIT),$(foreach c,$(call test_cases,dv/tb/$(t).py),$(BUILD)/top/$(t)/$(c)/results.xml))
-TOP_RESULTS  := $(TOP_CASES) $(foreach t,$(filter-out $(TOP_SPLIT),$(TOP_TESTS)),$(BUILD)/top/$(t)/results.xml)
+TOP_MODULES  := $(foreach t,$(filter-out $(TOP_SPLIT),$(TOP_TESTS)),$(BUILD)/top/$(t)/results.xml)
+
+# longest first: the target runs, the modules of several cases, the other cases
+TOP_LONG     := $(filter $(BUILD)/top/test_top_targets/%,$(TOP_CASES))
+TOP_RESULTS  := $(TOP_LONG) $(TOP_MODULES) $(filter-out $(TOP_LONG),$(TOP_CASES))
 
 test: test-model test-unit test-top
 	$(PYTHON) dv/check_results.py \

@@ -15,6 +15,11 @@ export BUILD_ARGS=-j${JOBS:-8}
 build=${BUILD:-build}
 [[ $build == /* ]] || build=$root/$build
 
+# Modules named in split_tests run case by case, and the cases in left_out
+# are not run at all.
+split_tests=""
+left_out=""
+
 # block: muon processor by default, BLOCK=cal for the calorimeter trigger
 if [[ ${BLOCK:-muon} == cal ]]; then
   out=$build/cal/coverage
@@ -44,6 +49,8 @@ else
   units=""
   split_args=""
   start_state=2
+  split_tests="test_top_targets test_top_recovery test_top_review"
+  left_out=""
 fi
 
 # -----------------------------------------------------------------------------
@@ -75,6 +82,7 @@ cocotb_verilator() {
   fi
 
   mkdir -p "$1"
+  local begin=$SECONDS
   PYTHONPATH=$5 make -s "${keep_build[@]}" "${build_args[@]}" -C "$1" -f "$sim_makefile" "$6" \
     SIM=verilator TOPLEVEL_LANG=verilog SIM_BUILD="$out/obj/$3" \
     COCOTB_TOPLEVEL="$3" COCOTB_TEST_MODULES="$4" COCOTB_RANDOM_SEED="$seed" \
@@ -84,6 +92,7 @@ cocotb_verilator() {
     COCOTB_PLUSARGS="+verilator+rand+reset+$start_state +verilator+seed+$seed" \
     SIM_CMD_SUFFIX='; echo $$? > sim.rc' > "$1/sim.log" 2>&1
   local status=$?
+  echo $(( SECONDS - begin )) > "$1/sim.seconds"
 
   if [[ -n $jobserver && -p $jobserver ]]; then
     printf '%s' "$token" > "$jobserver"
@@ -126,14 +135,23 @@ cocotb_verilator "$out/obj/build_top" "$top_list" $top none "$tb_path" "$out/obj
 # Top-level modules on the shared model
 # -----------------------------------------------------------------------------
 # A source saved during the run would make every top-level run verilate the
-# shared build again at once, into the same folder. The calorimeter runs take
-# the top build as it is.
-if [[ $top == vmt_cal_top ]]; then
-  keep_build=(-o "$out/obj/$top/Vtop.mk" -o "$out/obj/$top/Vtop")
-fi
+# shared build again at once, into the same folder, so the runs take the top
+# build as it is.
+keep_build=(-o "$out/obj/$top/Vtop.mk" -o "$out/obj/$top/Vtop")
 tests=$(cd "$test_dir" && ls $test_glob | sed 's/\.py$//')
+runs=()
 for test in $tests; do
-  cocotb_verilator "$out/top/$test" "$top_list" $top "$test" "$tb_path" sim &
+  if [[ " $split_tests " != *" $test "* ]]; then
+    cocotb_verilator "$out/top/$test" "$top_list" $top "$test" "$tb_path" sim &
+    runs+=("top/$test")
+    continue
+  fi
+  for case in $(sed -n '/^@cocotb.test/{n;s/^async def \(test_[A-Za-z0-9_]*\).*/\1/p;}' "$test_dir/$test.py"); do
+    [[ " $left_out " == *" $case "* ]] && continue
+    COCOTB_TEST_FILTER="[.]$case\$" \
+      cocotb_verilator "$out/top/$test/$case" "$top_list" $top "$test" "$tb_path" sim &
+    runs+=("top/$test/$case")
+  done
 done
 wait
 echo "coverage: simulation took $(( $(date +%s) - start )) s"
@@ -144,8 +162,8 @@ echo "coverage: simulation took $(( $(date +%s) - start )) s"
 # Drop the instance and specialised page names from every point, so that a
 # source line counts once however many instances and benches reach it.
 cd "$out"
-sed -e "s/\x01page\x02[^\x01']*//" -e "s/\x01h\x02[^\x01']*//" unit/*/coverage.dat top/*/coverage.dat \
-  > points.dat
+sed -e "s/\x01page\x02[^\x01']*//" -e "s/\x01h\x02[^\x01']*//" \
+  unit/*/coverage.dat $(printf '%s/coverage.dat ' "${runs[@]}") > points.dat
 verilator_coverage --write merged.dat points.dat
 grep -a -e '^#' -e "f.$root/rtl/" merged.dat > rtl.dat
 verilator_coverage --annotate annotated --annotate-all --annotate-min 1 rtl.dat > annotated.log
@@ -209,9 +227,11 @@ if [[ $top == vmt_cal_top ]]; then
   covers_status=${PIPESTATUS[0]}
 fi
 
+echo $(( $(date +%s) - start )) > job.seconds
+
 # Tests and the coverage floor
 python3 "$root/dv/check_results.py" --known "$known" \
-  $unit_results $(for test in $tests; do echo top/$test/results.xml; done)
+  $unit_results $(printf '%s/results.xml ' "${runs[@]}")
 tests_status=$?
 awk -v floor="${COVERAGE_MIN:-90}" '/^ *(line|branch) *:/ { if ($3 + 0 < floor) low = 1 }
   END { exit low }' summary.txt || { echo "coverage: below ${COVERAGE_MIN:-90}% of rtl/ lines or branches"; exit 1; }
