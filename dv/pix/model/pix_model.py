@@ -118,11 +118,6 @@ def readout_key(region):
     return (col // CORE_SIDE, row // CORE_SIDE, CORE_SIDE * (row % CORE_SIDE) + col % CORE_SIDE)
 
 
-def region_pixels(region):
-    col, row = region_coords(region)
-    return [pixel_bit(2 * row + p // 2, 2 * col + p % 2) for p in range(4)]
-
-
 PLACE = [pixel_place(bit) for bit in range(PIX_PIXELS)]
 ORDER = [0] * (REGION_COLS * REGION_ROWS)
 for _rank, _region in enumerate(sorted(range(REGION_COLS * REGION_ROWS), key=readout_key)):
@@ -281,7 +276,6 @@ class PixModel:
         self.hold = hold
         self.events = []
         self.trailers = []
-        self.lost_log = []
         self.totals = {'crossings': 0, 'pixel_hits': 0, 'lost_pixels': 0, 'lost_regions': 0,
                        'triggers': 0, 'refused': 0, 'accepted': 0, 'ignored_strobes': 0,
                        'late_strobes': 0}
@@ -526,7 +520,6 @@ class PixModel:
             if index is None:
                 lost_regions += 1
                 lost_pixels += len(started)
-                self.lost_log.append((number, region, tuple(sorted(started))))
                 for bit in started:
                     active[bit] = Pixel(None)
                 continue
@@ -580,9 +573,6 @@ class PixModel:
     def held_tags(self):
         return len(self.events) - len(self.trailers)
 
-    def waiting_slots(self):
-        return sum(len(entries) for entries in self.waiting.values())
-
     def _may_change(self, expiry_counts=True):
         """Whether a crossing still queued can count, allocate or, with
         expiry_counts, expire a slot."""
@@ -628,9 +618,6 @@ class PixModel:
         if cycle - self.last_release < SETTLE_CYCLES:
             return None
         return True
-
-    def event_text(self, index):
-        return self.events[index].text() if index < len(self.events) else 'none'
 
     # =========================================================================
     # Registers
@@ -720,9 +707,6 @@ class PixModel:
             return False, 0 if quiet and not self.held_tags() else None
         return True, None
 
-    def irq(self):
-        return int(bool(self.err & self.irq_en))
-
 
 # =============================================================================
 # Two bounds of the slot hold
@@ -737,7 +721,6 @@ class PixBounds:
         self.late = PixModel('late')
         self.models = (self.late, self.early)
         self.split = 0
-        self.split_events = []
 
     def reset(self, cycle=None):
         for model in self.models:
@@ -791,7 +774,6 @@ class PixBounds:
             return 'exact' if words == late else 'mismatch'
         if words == late or words == early:
             self.split += 1
-            self.split_events.append(index)
             return 'bound'
         return 'mismatch'
 

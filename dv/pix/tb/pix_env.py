@@ -13,7 +13,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import Event, FallingEdge
 
 import pix_model as pm
-from pix_model import HEADER, HITS, TRAILER, HIT_LOST, PixBounds, flag_text, word_text
+from pix_model import HEADER, HITS, TRAILER, HIT_LOST, PixBounds, word_text
 from pix_traffic import SHAPES, HitTraffic, Ready, TriggerTraffic
 
 PERIOD_NS = 2.5
@@ -239,16 +239,6 @@ class Env:
         self.strobing = True
         self.next_strobe = cycle if cycle is not None else self.cycle + 1
 
-    def stop_strobes(self):
-        self.strobing = False
-
-    def strobe_after(self, cycle):
-        """Cycle of the first regular strobe at or after cycle."""
-        strobe = self.next_strobe
-        while strobe < cycle:
-            strobe += XING
-        return strobe
-
     # =========================================================================
     # Crossing inputs
     # =========================================================================
@@ -256,9 +246,6 @@ class Env:
         hits = self.traffic.next() if self.traffic is not None and self.hits_on else ()
         trig = self.triggers.next() if self.triggers is not None and self.triggers_on else 0
         return hits, trig, 0, 0
-
-    def quiet_crossing(self, index):
-        return (), 0, 0, 0
 
     # =========================================================================
     # Cycle loop
@@ -710,7 +697,7 @@ class Env:
         values = {}
         for addr in (pm.CNT_TRIG, pm.CNT_REFUSED, pm.CNT_EVENTS, pm.CNT_HIT_LOST, pm.ERR,
                      pm.STATUS):
-            for attempt in range(6):
+            for _ in range(6):
                 item = await self.access(False, addr, check=False)
                 data = item['expected'][1]
                 if data is not None or addr == pm.CNT_HIT_LOST:
@@ -783,10 +770,6 @@ def design_traffic(seed, long_share=0.05, dense_regions=(), clusters=None):
 
 def random_triggers(seed, mean=1 / 40, burst_share=0.3):
     return TriggerTraffic(seed, mean=mean, burst_share=burst_share)
-
-
-def flags_text(word):
-    return flag_text(word & 0xF)
 
 
 # =============================================================================

@@ -122,7 +122,7 @@ async def test_target_backlog(dut):
         source = env.source
 
         def with_burst(index, source=source, burst=burst):
-            hits, trig, bcr, ecr = source(index)
+            hits, _, bcr, ecr = source(index)
             return hits, int(index in burst), bcr, ecr
         env.source = with_burst
         await env.crossings(pm.TAGS + 3)
