@@ -230,7 +230,12 @@ CAL_KNOWN    := dv/cal/known_issues.txt
 CAL_UNITS    := $(sort $(notdir $(wildcard dv/cal/unit/*)))
 CAL_TESTS    := $(basename $(notdir $(sort $(wildcard dv/cal/tb/test_cal_*.py))))
 CAL_SPLIT    := test_cal_targets test_cal_recovery
-CAL_CASES    := $(foreach t,$(CAL_SPLIT),$(foreach c,$(call test_cases,dv/cal/tb/$(t).py),$(BUILD)/cal/top/$(t)/$(c)/results.xml))
+CAL_RUNS     := $(foreach t,$(CAL_SPLIT),$(foreach c,$(call test_cases,dv/cal/tb/$(t).py),$(BUILD)/cal/top/$(t)/$(c)/results.xml))
+
+# the runs of 20,000 crossings first, so that make -j starts them early
+CAL_LONG     := $(filter %/test_targets_l64/results.xml %/test_targets_l200/results.xml \
+                  %/test_target_recovery/results.xml,$(CAL_RUNS))
+CAL_CASES    := $(CAL_LONG) $(filter-out $(CAL_LONG),$(CAL_RUNS))
 CAL_RESULTS  := $(CAL_CASES) \
                 $(foreach t,$(filter-out $(CAL_SPLIT),$(CAL_TESTS)),$(BUILD)/cal/top/$(t)/results.xml) \
                 $(foreach u,$(CAL_UNITS),$(BUILD)/cal/unit/$(u)/results.xml) \
@@ -243,20 +248,25 @@ cal-ci: cal-lint cal-test cal-elab cal-formal cal-mutants cal-coverage
 cal-lint: $(BUILD)/cal/lint/done
 
 $(BUILD)/cal/lint/done: $(CAL_RTL_SRCS) $(MACROS) $(CAL_CHECKERS)
-	@mkdir -p $(dir $@)
+	$(call job_start,$(BUILD)/cal/lint)
 	for f in $(filter rtl/cal/%,$(CAL_RTL_SRCS)) $(CAL_CHECKERS); do \
 	  verible-verilog-format --verify $$f || exit 1; done
 	verilator --lint-only -Wall --top-module $(CAL_TOP) $(CAL_RTL_SRCS) $(MACROS)
 	slang --quiet --top $(CAL_TOP) $(CAL_RTL_SRCS) $(MACROS)
 	verilator --lint-only -Wall --top-module $(CAL_TOP) $(CAL_RTL_SRCS) $(MACROS) $(CAL_CHECKERS)
 	slang --quiet --top $(CAL_TOP) $(CAL_RTL_SRCS) $(MACROS) $(CAL_CHECKERS)
+	$(call job_end,$(BUILD)/cal/lint)
 	@touch $@
 
 cal-elab:
+	$(call job_start,$(BUILD)/cal/elab)
 	$(call gatesyn_elab,$(CAL_TOP),$(CAL_RTL_F),$(MACROS))
+	$(call job_end,$(BUILD)/cal/elab)
 
 cal-test-model:
+	$(call job_start,$(BUILD)/cal/model)
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/cal/model
+	$(call job_end,$(BUILD)/cal/model)
 
 cal-test: cal-test-model $(CAL_RESULTS)
 	$(PYTHON) dv/check_results.py --known $(CAL_KNOWN) $(CAL_RESULTS)
@@ -299,12 +309,13 @@ $(BUILD)/cal/mutants/%.outcome: dv/cal/mutants/mutants.tsv $(CAL_MUTANT_DEPS)
 CAL_PROOFS := $(basename $(notdir $(sort $(wildcard formal/cal/mutants/*.sby))))
 
 cal-formal:
-	@mkdir -p $(BUILD)/cal/formal
+	$(call job_start,$(BUILD)/cal/formal)
 	sby -f --prefix $(BUILD)/cal/formal/vmt_cal_frame_fifo formal/cal/vmt_cal_frame_fifo.sby
 	sby -f --prefix $(BUILD)/cal/formal/vmt_cal_frame_queue formal/cal/vmt_cal_frame_queue.sby
 	sby -f --prefix $(BUILD)/cal/formal/vmt_cal_align formal/cal/vmt_cal_align.sby
 	for proof in $(CAL_PROOFS); do \
 	  sby -f --prefix $(BUILD)/cal/formal/$$proof formal/cal/mutants/$$proof.sby || exit 1; done
+	$(call job_end,$(BUILD)/cal/formal)
 
 cal-synth:
 	@mkdir -p $(BUILD)/cal/synth
