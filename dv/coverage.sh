@@ -39,6 +39,11 @@ if [[ ${BLOCK:-muon} == cal ]]; then
   start_state=2
   # cover properties of the bound checkers
   export COMPILE_ARGS=--coverage-user
+  # The runs of the targets, the random run and the depth run reach no line,
+  # branch or cover point that the other runs miss, so coverage leaves them
+  # out. They still run in make cal-test.
+  split_tests="test_cal_targets test_cal_recovery test_cal_random test_cal_depth"
+  left_out="test_targets_l64 test_targets_l200 test_target_recovery test_random_l200 test_depth"
 else
   out=$build/coverage
   tb_path=$root/dv/model:$root/dv/tb:$root/dv/unit
@@ -201,14 +206,16 @@ if [[ $top == vmt_cal_top ]]; then
       if (key["t"] != "user") next
       file = key["f"]; sub(".*/", "", file); point = file " " key["o"]
       hits[point] += $NF
-      run = FILENAME; sub("/coverage.dat$", "", run); sub(".*/", "", run)
+      # a case run of a split module counts under its module
+      run = FILENAME; sub("/coverage.dat$", "", run)
+      if (run ~ /^top\//) { sub("^top/", "", run); sub("/.*", "", run) } else sub(".*/", "", run)
       if ($NF > 0 && !((point, run) in seen)) {
         seen[point, run] = 1; separator = point in runs ? "," : ""
         runs[point] = runs[point] separator run
       }
     }
     END { for (point in hits) print point, hits[point], point in runs ? runs[point] : "-" }' \
-    unit/*/coverage.dat top/*/coverage.dat | sort > user.txt
+    unit/*/coverage.dat $(printf '%s/coverage.dat ' "${runs[@]}") | sort > user.txt
   awk '/cover property/ {
       label = $0 ~ /^ *[A-Za-z_][A-Za-z0-9_]* *:/ ? $0 : previous
       if (match(label, /^ *[A-Za-z_][A-Za-z0-9_]* *:/)) {
