@@ -84,7 +84,9 @@ test: test-model test-unit test-top
 	  $(foreach u,$(UNIT_BENCHES),$(BUILD)/unit/$(u)/results.xml) $(TOP_RESULTS)
 
 test-model:
+	$(call job_start,$(BUILD)/model)
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
+	$(call job_end,$(BUILD)/model)
 
 test-unit: $(foreach u,$(UNIT_BENCHES),$(BUILD)/unit/$(u)/results.xml)
 

@@ -25,7 +25,9 @@ def load_known(path):
 
 # make target of each kind of job, by the job's folder under the build folder
 JOB_TARGETS = (("cal/coverage/", "cal-coverage"), ("cal/mutants/", "cal-mutants"),
-               ("cal/", "cal-test"), ("coverage/", "coverage"), ("mutants/", "mutants"),
+               ("cal/lint/", "cal-lint"), ("cal/elab/", "cal-elab"), ("cal/formal/", "cal-formal"),
+               ("cal/model/", "cal-test-model"), ("cal/", "cal-test"),
+               ("coverage/", "coverage"), ("mutants/", "mutants"), ("model/", "test-model"),
                ("top/", "test-top"), ("unit/", "test-unit"))
 
 
