@@ -141,28 +141,39 @@ module vmt_pix_region_chk
   logic                                    lost_q;
   logic                                    applied_q;
 
+  // The reference is taken only at a strobe or a grant, the only cycles in
+  // which a slot may change, and held in between, so a quiet region costs
+  // the checker no work.
+  logic                                    step_now;
+
+  assign step_now = apply || core_region_grant;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step_q    <= 1'b0;
       applied_q <= 1'b0;
     end else begin
-      step_q    <= 1'b1;
+      if (step_now) begin
+        step_q <= 1'b1;
+      end
       applied_q <= apply;
     end
   end
 
   always_ff @(posedge clk) begin
-    state_next_q <= state_next;
-    keep_q       <= keep;
-    sign_q       <= sign_next;
-    alloc_q      <= alloc != '0;
-    trigger_q    <= strobe.accept && expire != '0;
-    for (int j = 0; j < PIX_SLOTS; j++) begin
-      if (alloc[j]) begin
-        alloc_index_q <= PIX_SLOT_IDX_W'(j);
-      end
-      if (expire[j]) begin
-        trigger_index_q <= PIX_SLOT_IDX_W'(j);
+    if (step_now) begin
+      state_next_q <= state_next;
+      keep_q       <= keep;
+      sign_q       <= sign_next;
+      alloc_q      <= alloc != '0;
+      trigger_q    <= strobe.accept && expire != '0;
+      for (int j = 0; j < PIX_SLOTS; j++) begin
+        if (alloc[j]) begin
+          alloc_index_q <= PIX_SLOT_IDX_W'(j);
+        end
+        if (expire[j]) begin
+          trigger_index_q <= PIX_SLOT_IDX_W'(j);
+        end
       end
     end
     if (apply) begin

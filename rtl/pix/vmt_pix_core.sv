@@ -74,9 +74,21 @@ module vmt_pix_core
     end
   end
 
+  // The fields and the samples load only with a strobe or a mask command,
+  // which keeps the regions quiet between crossings. The column holds its
+  // samples from the capture until after the strobe has reached the core.
+  logic bcast_load;
+
+  assign bcast_load = column_core_bcast.strobe.strobe || column_core_bcast.mask.write ||
+      column_core_bcast.mask.read;
+
   always_ff @(posedge clk) begin
-    bcast_q  <= {SIDE{column_core_bcast}};
-    sample_q <= column_core_sample;
+    if (bcast_load) begin
+      bcast_q <= {SIDE{column_core_bcast}};
+    end
+    if (column_core_bcast.strobe.strobe) begin
+      sample_q <= column_core_sample;
+    end
   end
 
   always_comb begin

@@ -107,9 +107,11 @@ module vmt_pix_region
   logic            [PIX_SLOTS-1:0]                                       expire;
   logic            [PIX_SLOTS-1:0]                                       free_now;
 
-  for (genvar j = 0; j < PIX_SLOTS; j++) begin : g_expiry
-    assign expire[j]   = state_q[j] == PIX_SLOT_WAITING && tick_q[j] == strobe.expiry;
-    assign free_now[j] = state_q[j] == PIX_SLOT_FREE || (expire[j] && !strobe.accept);
+  always_comb begin
+    for (int j = 0; j < PIX_SLOTS; j++) begin
+      expire[j]   = state_q[j] == PIX_SLOT_WAITING && tick_q[j] == strobe.expiry;
+      free_now[j] = state_q[j] == PIX_SLOT_FREE || (expire[j] && !strobe.accept);
+    end
   end
 
   // ==========================================================================
@@ -148,9 +150,11 @@ module vmt_pix_region
 
   assign start = sample & ~prev_q;
 
-  for (genvar p = 0; p < PIX_REGION_PIXELS; p++) begin : g_pixel
-    assign close[p]     = open_q[p] && (!sample[p] || count_q[p] == TOT_LAST);
-    assign close_tot[p] = sample[p] ? count_q[p] + TOT_ONE : count_q[p];
+  always_comb begin
+    for (int p = 0; p < PIX_REGION_PIXELS; p++) begin
+      close[p]     = open_q[p] && (!sample[p] || count_q[p] == TOT_LAST);
+      close_tot[p] = sample[p] ? count_q[p] + TOT_ONE : count_q[p];
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -183,8 +187,10 @@ module vmt_pix_region
   logic        [PIX_SLOTS-1:0] take;
   pix_record_t                 record;
 
-  for (genvar j = 0; j < PIX_SLOTS; j++) begin : g_match
-    assign match[j] = state_q[j] == PIX_SLOT_TRIGGERED && tag_q[j] == core_region_read_tag;
+  always_comb begin
+    for (int j = 0; j < PIX_SLOTS; j++) begin
+      match[j] = state_q[j] == PIX_SLOT_TRIGGERED && tag_q[j] == core_region_read_tag;
+    end
   end
 
   assign take = match & {PIX_SLOTS{core_region_grant}};
@@ -209,53 +215,48 @@ module vmt_pix_region
   // ==========================================================================
   // Slots
   // ==========================================================================
-  for (genvar j = 0; j < PIX_SLOTS; j++) begin : g_slot
-    logic                                    state_en;
-    pix_slot_state_e                         state_d;
-    logic            [PIX_REGION_PIXELS-1:0] tot_en;
+  // Slots change only at a strobe or a grant, and their fields only at a
+  // strobe, so each group sits behind one enable.
+  pix_slot_state_e [PIX_SLOTS-1:0] state_next;
+  logic                            state_en;
 
-    always_comb begin
-      state_en = 1'b0;
-      state_d  = state_q[j];
+  assign state_en = strobe.strobe || core_region_grant;
+
+  always_comb begin
+    for (int j = 0; j < PIX_SLOTS; j++) begin
+      state_next[j] = state_q[j];
       if (strobe.strobe && alloc[j]) begin
-        state_en = 1'b1;
-        state_d  = PIX_SLOT_WAITING;
+        state_next[j] = PIX_SLOT_WAITING;
       end else if (strobe.strobe && expire[j]) begin
-        state_en = 1'b1;
-        state_d  = strobe.accept ? PIX_SLOT_TRIGGERED : PIX_SLOT_FREE;
+        state_next[j] = strobe.accept ? PIX_SLOT_TRIGGERED : PIX_SLOT_FREE;
       end else if (take[j]) begin
-        state_en = 1'b1;
-        state_d  = PIX_SLOT_FREE;
+        state_next[j] = PIX_SLOT_FREE;
       end
     end
+  end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        state_q[j] <= PIX_SLOT_FREE;
-      end else if (state_en) begin
-        state_q[j] <= state_d;
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= {PIX_SLOTS{PIX_SLOT_FREE}};
+    end else if (state_en) begin
+      state_q <= state_next;
     end
+  end
 
-    always_ff @(posedge clk) begin
-      if (strobe.strobe && alloc[j]) begin
-        tick_q[j]    <= strobe.tick;
-        hit_map_q[j] <= start;
+  always_ff @(posedge clk) begin
+    if (strobe.strobe) begin
+      for (int j = 0; j < PIX_SLOTS; j++) begin
+        if (alloc[j]) begin
+          tick_q[j]    <= strobe.tick;
+          hit_map_q[j] <= start;
+        end
+        if (expire[j] && strobe.accept) begin
+          tag_q[j] <= strobe.tag;
+        end
       end
-    end
-
-    always_ff @(posedge clk) begin
-      if (strobe.strobe && expire[j] && strobe.accept) begin
-        tag_q[j] <= strobe.tag;
-      end
-    end
-
-    for (genvar p = 0; p < PIX_REGION_PIXELS; p++) begin : g_tot
-      assign tot_en[p] = strobe.strobe && close[p] && pixel_slot_q[p] == PIX_SLOT_IDX_W'(j);
-
-      always_ff @(posedge clk) begin
-        if (tot_en[p]) begin
-          tot_q[j][p] <= close_tot[p];
+      for (int p = 0; p < PIX_REGION_PIXELS; p++) begin
+        if (close[p]) begin
+          tot_q[pixel_slot_q[p]][p] <= close_tot[p];
         end
       end
     end
