@@ -245,7 +245,10 @@ CAL_RESULTS  := $(CAL_CASES) \
 
 .PHONY: cal-ci cal-lint cal-test cal-test-model cal-elab cal-formal cal-synth cal-mutants cal-coverage
 
-cal-ci: cal-lint cal-test cal-elab cal-formal cal-mutants cal-coverage
+# As in ci, the file list first and the long cases next, because make passes
+# over a job whose input is still being made until every later job has started.
+cal-ci: $(BUILD)/cal/sim/top.f .WAIT $(CAL_CASES) cal-coverage cal-test cal-mutants cal-formal \
+        cal-lint cal-elab
 
 cal-lint: $(BUILD)/cal/lint/done
 
