@@ -213,22 +213,28 @@ module vmt_pix_region_chk
       step_q && trigger_q |-> tag_q[trigger_index_q] == trigger_tag_q)
   else $error("triggered slot holds the wrong tag");
 
-  ast_one_expiry :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(expire))
-  else $error("two waiting slots expire at one strobe");
-
   // ==========================================================================
   // Strobe results
   // ==========================================================================
-  ast_lost :
+  ast_strobe_result :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      step_q && applied_q |-> region_core_lost == lost_q)
-  else $error("lost bit %0d where %0d follows", $sampled(region_core_lost), $sampled(lost_q));
-
-  ast_triggered :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      step_q && applied_q |-> region_core_triggered == trigger_q)
-  else $error("triggered bit differs from the expired slot");
+      step_q && applied_q |-> region_core_lost == lost_q && region_core_triggered == trigger_q)
+  else
+    $error(
+        "lost %0d and triggered %0d where %0d and %0d follow",
+        $sampled(
+            region_core_lost
+        ),
+        $sampled(
+            region_core_triggered
+        ),
+        $sampled(
+            lost_q
+        ),
+        $sampled(
+            trigger_q
+        )
+    );
 
   // ==========================================================================
   // Tags
@@ -247,9 +253,13 @@ module vmt_pix_region_chk
     end
   end
 
+  // At most one waiting slot expires at a strobe, so a region holds at most
+  // one slot of a tag.
   ast_tag_unique :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tags_unique)
-  else $error("two triggered slots share a tag");
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tags_unique && $onehot0(
+      expire
+  ))
+  else $error("two triggered slots share a tag, or two slots expire at once");
 
   // ==========================================================================
   // Readout
@@ -263,34 +273,7 @@ module vmt_pix_region_chk
     end
   end
 
-  ast_request :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      region_core_req == (core_region_read_valid && requested))
-  else $error("request differs from the triggered slots of the read tag");
-
-  ast_grant_request :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      core_region_grant |-> region_core_req && $onehot(
-      take
-  ))
-  else $error("grant without a request");
-
-  ast_record_place :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) core_region_grant |->
-      region_core_record.col == PIX_COORD_W'(REGION_COL) &&
-      region_core_record.row == PIX_COORD_W'(REGION_ROW))
-  else
-    $error(
-        "record placed at region %0d/%0d",
-        $sampled(
-            region_core_record.col
-        ),
-        $sampled(
-            region_core_record.row
-        )
-    );
-
-  // Every pixel of the hit map has a ToT of 1 to 15, and every other is 0.
+  // record pixels with a ToT, and busy slots
   logic [PIX_REGION_PIXELS-1:0] record_counted;
   logic                         slots_busy;
 
@@ -304,24 +287,26 @@ module vmt_pix_region_chk
     end
   end
 
-  ast_record_tot :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) core_region_grant |->
-      region_core_record.hit_map != '0 && region_core_record.hit_map == record_counted)
-  else
-    $error(
-        "record ToT %h does not fit hit map %b",
-        $sampled(
-            region_core_record.tot
-        ),
-        $sampled(
-            region_core_record.hit_map
-        )
-    );
-
-  ast_busy :
+  ast_request :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      region_core_busy == slots_busy)
-  else $error("busy differs from the slot states");
+      region_core_req == (core_region_read_valid && requested) && region_core_busy == slots_busy)
+  else $error("request or busy differs from the slot states");
+
+  ast_grant_request :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      core_region_grant |-> region_core_req && $onehot(
+      take
+  ))
+  else $error("grant without a request");
+
+  // A record carries a ToT of 1 to 15 for every pixel of its hit map, and 0
+  // for every other.
+  ast_record :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) core_region_grant |->
+      region_core_record.col == PIX_COORD_W'(REGION_COL) &&
+      region_core_record.row == PIX_COORD_W'(REGION_ROW) &&
+      region_core_record.hit_map != '0 && region_core_record.hit_map == record_counted)
+  else $error("record %h does not fit its region or hit map", $sampled(region_core_record));
 
   // ==========================================================================
   // Pixels
