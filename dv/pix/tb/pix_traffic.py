@@ -80,9 +80,10 @@ class HitTraffic:
             col = 8 * rng.randrange(PIX_COLS // 8) + 7
         elif kind == 3:
             row = 8 * rng.randrange(PIX_ROWS // 8) + 7
+        elif rng.random() < 0.5:
+            row = rng.choice((0, PIX_ROWS - 1))
         else:
-            row, col = rng.choice(((0, 0), (PIX_ROWS - 1, PIX_COLS - 1), (0, PIX_COLS - 1),
-                                   (PIX_ROWS - 1, 0), (PIX_ROWS - 1, rng.randrange(PIX_COLS))))
+            col = rng.choice((0, PIX_COLS - 1))
         return row, col
 
     def add_cluster(self, start):
