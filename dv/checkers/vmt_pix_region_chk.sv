@@ -5,10 +5,7 @@
 
 module vmt_pix_region_chk
   import vmt_pix_pkg::*;
-#(
-    parameter int unsigned REGION_COL = 0,
-    parameter int unsigned REGION_ROW = 0
-) (
+(
     input logic clk,
     // The assertions sample the reset that the design uses asynchronously.
     /* verilator lint_off SYNCASYNCNET */
@@ -16,6 +13,8 @@ module vmt_pix_region_chk
     /* verilator lint_on SYNCASYNCNET */
 
     // ports of the unit
+    input logic        [      PIX_COORD_W-1:0] core_region_col,
+    input logic        [      PIX_COORD_W-1:0] core_region_row,
     input logic        [PIX_REGION_PIXELS-1:0] core_region_sample,
     input pix_strobe_t                         strobe,
     input logic                                core_region_read_valid,
@@ -303,8 +302,8 @@ module vmt_pix_region_chk
   // for every other.
   ast_record :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) core_region_grant |->
-      region_core_record.col == PIX_COORD_W'(REGION_COL) &&
-      region_core_record.row == PIX_COORD_W'(REGION_ROW) &&
+      region_core_record.col == core_region_col &&
+      region_core_record.row == core_region_row &&
       region_core_record.hit_map != '0 && region_core_record.hit_map == record_counted)
   else $error("record %h does not fit its region or hit map", $sampled(region_core_record));
 
@@ -330,12 +329,11 @@ module vmt_pix_region_chk
 
 endmodule
 
-bind vmt_pix_region vmt_pix_region_chk #(
-    .REGION_COL(REGION_COL),
-    .REGION_ROW(REGION_ROW)
-) u_region_chk (
+bind vmt_pix_region vmt_pix_region_chk u_region_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
+    .core_region_col       (core_region_col),
+    .core_region_row       (core_region_row),
     .core_region_sample    (core_region_sample),
     .strobe                (core_region_bcast.strobe),
     .core_region_read_valid(core_region_read_valid),

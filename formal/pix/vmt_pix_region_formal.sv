@@ -106,12 +106,11 @@ module vmt_pix_region_formal
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
-  vmt_pix_region #(
-      .REGION_COL(REGION_COL),
-      .REGION_ROW(REGION_ROW)
-  ) u_region (
+  vmt_pix_region u_region (
       .clk                    (clk),
       .rst_n                  (rst_n),
+      .core_region_col        (PIX_COORD_W'(REGION_COL)),
+      .core_region_row        (PIX_COORD_W'(REGION_ROW)),
       .core_region_sample     (sample),
       .core_region_bcast      (bcast),
       .core_region_read_valid (read_valid),

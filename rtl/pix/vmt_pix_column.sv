@@ -67,12 +67,11 @@ module vmt_pix_column
   pix_mask_rd_t    [CORES-1:0] core_mask;
 
   for (genvar core = 0; core < CORES; core++) begin : g_core
-    vmt_pix_core #(
-        .COLUMN  (COLUMN),
-        .CORE_ROW(core)
-    ) u_core (
+    vmt_pix_core u_core (
         .clk               (clk),
         .rst_n             (rst_n),
+        .column_core_index (PIX_COLUMN_IDX_W'(COLUMN)),
+        .column_core_row   (PIX_CORE_ROW_W'(core)),
         .column_core_sample(sample_q[PIX_CORE_PIXEL_SIDE*core+:PIX_CORE_PIXEL_SIDE]),
         .column_core_bcast (bcast_q),
         .column_core_open  (open_q),

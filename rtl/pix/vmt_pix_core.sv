@@ -5,12 +5,12 @@
 
 module vmt_pix_core
   import vmt_pix_pkg::*;
-#(
-    parameter int unsigned COLUMN   = 0,
-    parameter int unsigned CORE_ROW = 0
-) (
+(
     input  logic                                                               clk,
     input  logic                                                               rst_n,
+    // position of the core, tied to constants by the column
+    input  logic            [   PIX_COLUMN_IDX_W-1:0]                          column_core_index,
+    input  logic            [     PIX_CORE_ROW_W-1:0]                          column_core_row,
     // [row in core][column in core]
     input  logic            [PIX_CORE_PIXEL_SIDE-1:0][PIX_CORE_PIXEL_SIDE-1:0] column_core_sample,
     // reaches the regions one cycle later
@@ -41,14 +41,24 @@ module vmt_pix_core
     pix_record_t record;
   } entry_t;
 
-  // pixel p of region k as a mask word and bit
-  function automatic int unsigned pixel_number(int unsigned k, int unsigned p);
-    int unsigned row;
-    int unsigned col;
-    row = PIX_CORE_PIXEL_SIDE * CORE_ROW + PIX_REGION_SIDE * (k / SIDE) + p / PIX_REGION_SIDE;
-    col = PIX_CORE_PIXEL_SIDE * COLUMN + PIX_REGION_SIDE * (k % SIDE) + p % PIX_REGION_SIDE;
-    return PIX_COLS * row + col;
-  endfunction
+  // region coordinates and the pixel numbers of the mask window
+  localparam int unsigned NUMBER_W = $clog2(PIX_PIXELS);
+  localparam int unsigned REGION_IN_CORE_W = $clog2(SIDE);
+
+  logic [REGIONS-1:0][PIX_COORD_W-1:0] region_col;
+  logic [REGIONS-1:0][PIX_COORD_W-1:0] region_row;
+  logic [REGIONS-1:0][PIX_REGION_PIXELS-1:0][NUMBER_W-1:0] pixel_number;
+
+  for (genvar k = 0; k < REGIONS; k++) begin : g_position
+    assign region_col[k] = PIX_COORD_W'({column_core_index, REGION_IN_CORE_W'(k % SIDE)});
+    assign region_row[k] = PIX_COORD_W'({column_core_row, REGION_IN_CORE_W'(k / SIDE)});
+
+    for (genvar p = 0; p < PIX_REGION_PIXELS; p++) begin : g_pixel
+      assign pixel_number[k][p] = NUMBER_W'(PIX_COLS) * (NUMBER_W'(PIX_REGION_SIDE) *
+          NUMBER_W'(region_row[k]) + NUMBER_W'(p / PIX_REGION_SIDE)) +
+          NUMBER_W'(PIX_REGION_SIDE) * NUMBER_W'(region_col[k]) + NUMBER_W'(p % PIX_REGION_SIDE);
+    end
+  end
 
   // ==========================================================================
   // Broadcast and sample stage
@@ -123,12 +133,11 @@ module vmt_pix_core
           [PIX_REGION_SIDE*(k%SIDE)+p%PIX_REGION_SIDE];
     end
 
-    vmt_pix_region #(
-        .REGION_COL(SIDE * COLUMN + k % SIDE),
-        .REGION_ROW(SIDE * CORE_ROW + k / SIDE)
-    ) u_region (
+    vmt_pix_region u_region (
         .clk                    (clk),
         .rst_n                  (rst_n),
+        .core_region_col        (region_col[k]),
+        .core_region_row        (region_row[k]),
         .core_region_sample     (sample),
         .core_region_bcast      (row_bcast[k/SIDE]),
         .core_region_read_valid (read_valid),
@@ -425,8 +434,8 @@ module vmt_pix_core
     mask_word = '0;
     for (int k = 0; k < REGIONS; k++) begin
       for (int p = 0; p < PIX_REGION_PIXELS; p++) begin
-        if (bcast_q[0].mask.word == PIX_MASK_WORD_W'(pixel_number(k, p) / PIX_APB_DATA_W)) begin
-          mask_word[MASK_BIT_W'(pixel_number(k, p)%PIX_APB_DATA_W)] =
+        if (bcast_q[0].mask.word == PIX_MASK_WORD_W'(pixel_number[k][p] >> MASK_BIT_W)) begin
+          mask_word[MASK_BIT_W'(pixel_number[k][p])] =
               (bcast_q[0].mask.select == PIX_MASK_ENABLE) ? region_enable[k][p] :
               region_inject[k][p];
         end

@@ -5,12 +5,13 @@
 
 module vmt_pix_region
   import vmt_pix_pkg::*;
-#(
-    parameter int unsigned REGION_COL = 0,
-    parameter int unsigned REGION_ROW = 0
-) (
+(
     input  logic                                clk,
     input  logic                                rst_n,
+    // Coordinates come as ports tied to constants, so that every region is
+    // one module for the simulators and synthesis folds them away.
+    input  logic        [      PIX_COORD_W-1:0] core_region_col,
+    input  logic        [      PIX_COORD_W-1:0] core_region_row,
     input  logic        [PIX_REGION_PIXELS-1:0] core_region_sample,
     input  pix_bcast_t                          core_region_bcast,
     input  logic                                core_region_read_valid,
@@ -54,15 +55,17 @@ module vmt_pix_region
   logic                         enable_write;
   logic                         inject_write;
 
-  for (genvar p = 0; p < PIX_REGION_PIXELS; p++) begin : g_mask
-    localparam int unsigned ROW = PIX_REGION_SIDE * REGION_ROW + p / PIX_REGION_SIDE;
-    localparam int unsigned COL = PIX_REGION_SIDE * REGION_COL + p % PIX_REGION_SIDE;
-    localparam int unsigned NUMBER = PIX_COLS * ROW + COL;
-    localparam logic [PIX_MASK_WORD_W-1:0] WORD = PIX_MASK_WORD_W'(NUMBER / PIX_APB_DATA_W);
-    localparam int unsigned BIT = NUMBER % PIX_APB_DATA_W;
+  localparam int unsigned NUMBER_W = $clog2(PIX_PIXELS);
+  localparam int unsigned BIT_W = $clog2(PIX_APB_DATA_W);
 
-    assign mask_hit[p]  = mask_cmd.word == WORD;
-    assign mask_data[p] = mask_cmd.data[BIT];
+  for (genvar p = 0; p < PIX_REGION_PIXELS; p++) begin : g_mask
+    logic [NUMBER_W-1:0] number;
+
+    assign number = NUMBER_W'(PIX_COLS) * (NUMBER_W'(PIX_REGION_SIDE) * NUMBER_W'(core_region_row) +
+        NUMBER_W'(p / PIX_REGION_SIDE)) + NUMBER_W'(PIX_REGION_SIDE) * NUMBER_W'(core_region_col) +
+        NUMBER_W'(p % PIX_REGION_SIDE);
+    assign mask_hit[p] = mask_cmd.word == PIX_MASK_WORD_W'(number >> BIT_W);
+    assign mask_data[p] = mask_cmd.data[BIT_W'(number)];
   end
 
   assign enable_write = mask_cmd.write && mask_cmd.select == PIX_MASK_ENABLE;
@@ -197,8 +200,8 @@ module vmt_pix_region
 
   always_comb begin
     record     = '0;
-    record.col = PIX_COORD_W'(REGION_COL);
-    record.row = PIX_COORD_W'(REGION_ROW);
+    record.col = core_region_col;
+    record.row = core_region_row;
     for (int j = 0; j < PIX_SLOTS; j++) begin
       if (match[j]) begin
         record.hit_map = hit_map_q[j];

@@ -1,5 +1,3 @@
--GCOLUMN=3
--GCORE_ROW=5
 rtl/pix/vmt_pix_pkg.sv
 rtl/pix/vmt_pix_region.sv
 rtl/pix/vmt_pix_core.sv

@@ -12,7 +12,7 @@ from cocotb.triggers import FallingEdge
 
 CLOCK_NS = 2.5
 PIX_COLS = 64
-COLUMN = 3                  # parameters of files.f
+COLUMN = 3                  # position ports of the core
 CORE_ROW = 5
 SIDE = 8                    # pixels a core side
 SLOTS = 8
@@ -174,6 +174,8 @@ class Bench:
 
     async def start(self):
         self.dut.rst_n.value = 0
+        self.dut.column_core_index.value = COLUMN
+        self.dut.column_core_row.value = CORE_ROW
         self.dut.column_core_bcast.value = 0
         self.dut.column_core_sample.value = 0
         self.dut.column_core_open.value = 0
