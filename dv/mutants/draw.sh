@@ -4,7 +4,8 @@
 # Draws RTL lines for mutants and appends them to the table
 # ============================================================================
 # usage: draw.sh COUNT [SEED [CONTROL]]   (CONTROL rows from control lines,
-# half of COUNT by default). BLOCK=cal draws for the calorimeter trigger.
+# half of COUNT by default). BLOCK=cal draws for the calorimeter trigger and
+# BLOCK=pix for the pixel readout.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -15,6 +16,7 @@ block=${BLOCK:-muon}
 case $block in
   muon) file_list=rtl/vmt_top.f; table=dv/mutants/mutants.tsv; prefix=M ;;
   cal) file_list=rtl/cal/vmt_cal_top.f; table=dv/cal/mutants/mutants.tsv; prefix=C ;;
+  pix) file_list=rtl/pix/vmt_pix_top.f; table=dv/pix/mutants/mutants.tsv; prefix=P ;;
   *) echo "unknown block $block"; exit 1 ;;
 esac
 removed=$(dirname "$table")/removed.txt
@@ -22,8 +24,8 @@ work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
 # unit files only: no package, top, wrappers or synchronizer
-units=$(grep -E '^rtl/(cal/)?vmt_' "$file_list" \
-  | grep -Ev 'vmt_(cal_)?(pkg|top|ram_sp|reset_sync)\.sv$')
+units=$(grep -E '^rtl/(cal/|pix/)?vmt_' "$file_list" \
+  | grep -Ev 'vmt_(cal_|pix_)?(pkg|top|ram_sp|reset_sync)\.sv$')
 
 # lines that one operator of the fixed list applies to
 operators='==|!=|&&|\|\||[^<]<[^<=]|[^>]>[^>=]| \+ | - |1'"'"'b[01]|!\w'

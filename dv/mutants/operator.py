@@ -50,9 +50,32 @@ CAL_TESTS = {
 }
 
 
+# pixel readout, by file stem after vmt_pix_, longer stems first
+PIX_TESTS = {
+    "region": "pix/unit/core",
+    "core": "pix/unit/core",
+    "column_fifo": "pix/top/test_pix_smoke",
+    "column": "pix/top/test_pix_smoke",
+    "bx": "pix/top/test_pix_strobe",
+    "trigger_tags": "pix/top/test_pix_refusal",
+    "trigger": "pix/top/test_pix_refusal",
+    "builder": "pix/unit/builder",
+    "regs_counter": "pix/unit/regs_counter",
+    "regs": "pix/top/test_pix_regs",
+}
+
+
 def cal_unit_of(path):
     name = path.split("/")[-1].removeprefix("vmt_cal_").removesuffix(".sv")
     for unit in CAL_TESTS:
+        if name.startswith(unit):
+            return unit
+    return name
+
+
+def pix_unit_of(path):
+    name = path.split("/")[-1].removeprefix("vmt_pix_").removesuffix(".sv")
+    for unit in PIX_TESTS:
         if name.startswith(unit):
             return unit
     return name
@@ -80,6 +103,9 @@ def main():
         if prefix == "C":
             unit = cal_unit_of(path)
             test = CAL_TESTS[unit]
+        elif prefix == "P":
+            unit = pix_unit_of(path)
+            test = PIX_TESTS[unit]
         else:
             unit = unit_of(path)
             test = TESTS[unit]
