@@ -404,7 +404,8 @@ PIX_RESULTS  := $(PIX_CASES) \
                 $(foreach t,$(filter-out $(PIX_SPLIT),$(PIX_TESTS)),$(BUILD)/pix/top/$(t)/results.xml) \
                 $(foreach u,$(PIX_UNITS),$(BUILD)/pix/unit/$(u)/results.xml)
 
-.PHONY: pix-ci pix-lint pix-test pix-test-model pix-elab pix-formal pix-synth
+.PHONY: pix-ci pix-lint pix-test pix-test-model pix-elab pix-formal pix-synth pix-mutants \
+        pix-coverage
 
 pix-ci: pix-lint pix-test pix-elab
 
@@ -451,6 +452,16 @@ $(PIX_CASES): $(BUILD)/pix/top/%/results.xml: $(BUILD)/pix/sim/top.f $(wildcard 
 	$(call cocotb_run,$(BUILD)/pix/top/$*,$(BUILD)/pix/sim/top.f,$(PIX_TOP),$(notdir $(patsubst %/,%,$(dir $*))),$(PIX_PYPATH),$(SEED))
 
 PIX_SYNTH_UNITS := u_regs,u_bx,u_trigger,u_builder,g_column[0].u_column
+
+PIX_MUTANT_IDS  := $(shell awk -F'\t' '/^P[0-9]/ {print $$1}' dv/pix/mutants/mutants.tsv)
+PIX_MUTANT_DEPS := dv/mutants/run.py $(PIX_RTL_SRCS) $(MACROS) $(PIX_CHECKERS) \
+                   $(wildcard dv/pix/tb/*.py dv/pix/unit/*/*.py dv/pix/model/*.py)
+
+pix-mutants: $(foreach m,$(PIX_MUTANT_IDS),$(BUILD)/pix/mutants/$(m).outcome)
+	$(PYTHON) dv/mutants/run.py --table dv/pix/mutants/mutants.tsv --build $(BUILD)/pix/mutants --report
+
+$(BUILD)/pix/mutants/%.outcome: dv/pix/mutants/mutants.tsv $(PIX_MUTANT_DEPS)
+	$(PYTHON) dv/mutants/run.py --table dv/pix/mutants/mutants.tsv --build $(BUILD)/pix/mutants --ids $*
 
 pix-synth:
 	@mkdir -p $(BUILD)/pix/synth
