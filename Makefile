@@ -407,7 +407,9 @@ PIX_RESULTS  := $(PIX_CASES) \
 .PHONY: pix-ci pix-lint pix-test pix-test-model pix-elab pix-formal pix-synth pix-mutants \
         pix-coverage
 
-pix-ci: pix-lint pix-test pix-elab
+# As in cal-ci, the file list first and the long cases next.
+pix-ci: $(BUILD)/pix/sim/top.f .WAIT $(PIX_CASES) pix-coverage pix-test pix-mutants pix-formal \
+        pix-lint pix-elab
 
 pix-lint: $(BUILD)/pix/lint/done
 
@@ -451,7 +453,10 @@ $(PIX_CASES): export COCOTB_TEST_FILTER = [.]$(notdir $(@D))$$
 $(PIX_CASES): $(BUILD)/pix/top/%/results.xml: $(BUILD)/pix/sim/top.f $(wildcard dv/pix/tb/*.py) $(wildcard dv/pix/model/*.py)
 	$(call cocotb_run,$(BUILD)/pix/top/$*,$(BUILD)/pix/sim/top.f,$(PIX_TOP),$(notdir $(patsubst %/,%,$(dir $*))),$(PIX_PYPATH),$(SEED))
 
-PIX_SYNTH_UNITS := u_regs,u_bx,u_trigger,u_builder,g_column[0].u_column
+PIX_SYNTH_UNITS := u_regs,u_bx,u_trigger,u_builder,g_column[0],g_column[1],g_column[2],g_column[3],g_column[4],g_column[5],g_column[6],g_column[7]
+
+pix-coverage: $(BUILD)/pix/sim/top.f
+	BLOCK=pix BUILD=$(BUILD) dv/coverage.sh $(BUILD)/pix/sim/top.f
 
 PIX_MUTANT_IDS  := $(shell awk -F'\t' '/^P[0-9]/ {print $$1}' dv/pix/mutants/mutants.tsv)
 PIX_MUTANT_DEPS := dv/mutants/run.py $(PIX_RTL_SRCS) $(MACROS) $(PIX_CHECKERS) \
