@@ -18,7 +18,6 @@ bind vmt_cal_align vmt_cal_align_chk u_align_chk (
     .fifo_full              (fifo_full),
     .fifo_empty             (fifo_empty),
     .fifo_overflow          (fifo_overflow),
-    .fifo_count             (fifo_count),
     .fifo_head              (fifo_head),
     .overflow_q             (overflow_q),
     .head_marker            (head_marker),

@@ -30,17 +30,16 @@ module vmt_cal_align_chk
     input logic     [ CAL_TS_W-1:0] stamp,
 
     // lane FIFOs
-    input logic           [CAL_LANES-1:0]                   fifo_write,
-    input logic           [CAL_LANES-1:0]                   fifo_pop,
-    input logic           [CAL_LANES-1:0]                   fifo_flush,
-    input logic           [CAL_LANES-1:0]                   fifo_full,
-    input logic           [CAL_LANES-1:0]                   fifo_empty,
-    input logic           [CAL_LANES-1:0]                   fifo_overflow,
-    input logic           [CAL_LANES-1:0][FIFO_COUNT_W-1:0] fifo_count,
-    input cal_lane_word_t [CAL_LANES-1:0]                   fifo_head,
-    input logic           [CAL_LANES-1:0]                   overflow_q,
-    input logic           [CAL_LANES-1:0]                   head_marker,
-    input logic                                             all_marker,
+    input logic           [CAL_LANES-1:0] fifo_write,
+    input logic           [CAL_LANES-1:0] fifo_pop,
+    input logic           [CAL_LANES-1:0] fifo_flush,
+    input logic           [CAL_LANES-1:0] fifo_full,
+    input logic           [CAL_LANES-1:0] fifo_empty,
+    input logic           [CAL_LANES-1:0] fifo_overflow,
+    input cal_lane_word_t [CAL_LANES-1:0] fifo_head,
+    input logic           [CAL_LANES-1:0] overflow_q,
+    input logic           [CAL_LANES-1:0] head_marker,
+    input logic                           all_marker,
 
     // sequencer
     input logic [STATE_W-1:0] state_q,
@@ -91,19 +90,34 @@ module vmt_cal_align_chk
   // ==========================================================================
   // Lane FIFOs
   // ==========================================================================
-  logic [CAL_LANES-1:0][FIFO_COUNT_W-1:0] count_expect;
+  // The fill of each lane is counted from the FIFO controls, and the empty
+  // and full flags are checked against that count rather than the FIFO's.
+  logic [CAL_LANES-1:0][FIFO_COUNT_W-1:0] fill_q;
+  logic [CAL_LANES-1:0][FIFO_COUNT_W-1:0] fill_next;
 
   always_comb begin
     for (int lane = 0; lane < CAL_LANES; lane++) begin
-      count_expect[lane] = fifo_count[lane] +
-          FIFO_COUNT_W'(fifo_write[lane] && !fifo_overflow[lane]) - FIFO_COUNT_W'(fifo_pop[lane]);
+      if (fifo_flush[lane]) begin
+        fill_next[lane] = '0;
+      end else begin
+        fill_next[lane] = fill_q[lane] + FIFO_COUNT_W'(fifo_write[lane] && !fifo_overflow[lane]) -
+            FIFO_COUNT_W'(fifo_pop[lane]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q <= '0;
+    end else begin
+      fill_q <= fill_next;
     end
   end
 
   for (genvar lane = 0; lane < CAL_LANES; lane++) begin : g_lane
-    a_fifo_count_max :
+    a_fifo_fill_max :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        fifo_count[lane] <= FIFO_COUNT_W'(CAL_FIFO_DEPTH));
+        fill_q[lane] <= FIFO_COUNT_W'(CAL_FIFO_DEPTH));
 
     a_fifo_full_write_flagged :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -128,18 +142,13 @@ module vmt_cal_align_chk
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         !regs_align_lane_en[lane] |-> fifo_flush[lane]);
 
-    a_fifo_empty_count :
+    a_fifo_empty_fill :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        fifo_empty[lane] == (fifo_count[lane] == '0));
+        fifo_empty[lane] == (fill_q[lane] == '0));
 
-    a_fifo_full_count :
+    a_fifo_full_fill :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        fifo_full[lane] == (fifo_count[lane] == FIFO_COUNT_W'(CAL_FIFO_DEPTH)));
-
-    a_fifo_count_step :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !fifo_flush[lane] |=> (fifo_count[lane] == $past(
-        count_expect[lane]
-    )));
+        fifo_full[lane] == (fill_q[lane] == FIFO_COUNT_W'(CAL_FIFO_DEPTH)));
 
     a_fifo_empty_head_zero :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (fifo_empty[lane] && $past(

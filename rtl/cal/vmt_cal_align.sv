@@ -40,7 +40,6 @@ module vmt_cal_align
     output cal_align_event_t  align_regs_event
 );
 
-  localparam int unsigned FIFO_COUNT_W = $clog2(CAL_FIFO_DEPTH) + 1;
   localparam int unsigned SINCE_W = $clog2(CAL_XING_CYCLES + 1);
   localparam logic [SINCE_W-1:0] SINCE_FULL = SINCE_W'(CAL_XING_CYCLES);
   localparam int unsigned WAIT_W = $clog2(CAL_START_WAIT);
@@ -124,17 +123,13 @@ module vmt_cal_align
   // ==========================================================================
   // Lane FIFOs
   // ==========================================================================
-  cal_lane_word_t [CAL_LANES-1:0]                   fifo_head;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // counts are watched by the bound checker only
-  logic           [CAL_LANES-1:0][FIFO_COUNT_W-1:0] fifo_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic           [CAL_LANES-1:0]                   fifo_empty;
-  logic           [CAL_LANES-1:0]                   fifo_full;
-  logic           [CAL_LANES-1:0]                   fifo_overflow;
-  logic           [CAL_LANES-1:0]                   fifo_write;
-  logic           [CAL_LANES-1:0]                   fifo_pop;
-  logic           [CAL_LANES-1:0]                   fifo_flush;
+  cal_lane_word_t [CAL_LANES-1:0] fifo_head;
+  logic           [CAL_LANES-1:0] fifo_empty;
+  logic           [CAL_LANES-1:0] fifo_full;
+  logic           [CAL_LANES-1:0] fifo_overflow;
+  logic           [CAL_LANES-1:0] fifo_write;
+  logic           [CAL_LANES-1:0] fifo_pop;
+  logic           [CAL_LANES-1:0] fifo_flush;
 
   for (genvar lane = 0; lane < CAL_LANES; lane++) begin : g_lane
     vmt_cal_lane_fifo u_fifo (
@@ -145,7 +140,6 @@ module vmt_cal_align
         .wr_word (lane_data[lane]),
         .pop     (fifo_pop[lane]),
         .head    (fifo_head[lane]),
-        .count   (fifo_count[lane]),
         .empty   (fifo_empty[lane]),
         .full    (fifo_full[lane]),
         .overflow(fifo_overflow[lane])

@@ -20,11 +20,10 @@ module vmt_cal_lane_fifo
     input logic           pop,
 
     // views
-    output cal_lane_word_t               head,
-    output logic           [COUNT_W-1:0] count,
-    output logic                         empty,
-    output logic                         full,
-    output logic                         overflow
+    output cal_lane_word_t head,
+    output logic           empty,
+    output logic           full,
+    output logic           overflow
 );
 
   localparam logic [COUNT_W-1:0] COUNT_FULL = COUNT_W'(CAL_FIFO_DEPTH);
@@ -47,7 +46,6 @@ module vmt_cal_lane_fifo
   logic                         body_empty_q;
 
   assign head  = head_q;
-  assign count = count_q;
   assign empty = !head_valid_q;
   assign full  = full_q;
 
