@@ -426,11 +426,15 @@ $(BUILD)/pix/lint/done: $(PIX_RTL_SRCS) $(MACROS) $(PIX_CHECKERS)
 pix-elab:
 	$(call gatesyn_elab,$(PIX_TOP),$(PIX_RTL_F),$(MACROS))
 
+PIX_PROOFS := $(basename $(notdir $(sort $(wildcard formal/pix/mutants/*.sby))))
+
 pix-formal:
 	@mkdir -p $(BUILD)/pix/formal
 	sby -f --prefix $(BUILD)/pix/formal/vmt_pix_column_fifo formal/pix/vmt_pix_column_fifo.sby
 	sby -f --prefix $(BUILD)/pix/formal/vmt_pix_trigger formal/pix/vmt_pix_trigger.sby
 	sby -f --prefix $(BUILD)/pix/formal/vmt_pix_region formal/pix/vmt_pix_region.sby
+	for proof in $(PIX_PROOFS); do \
+	  sby -f --prefix $(BUILD)/pix/formal/$$proof formal/pix/mutants/$$proof.sby || exit 1; done
 
 pix-test-model:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/pix/model
