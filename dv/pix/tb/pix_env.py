@@ -182,7 +182,8 @@ class Env:
         self.cycle_limit = WATCHDOG_BASE
         self.stats = {'words': 0, 'events': 0, 'exact': 0, 'bound': 0, 'bad': 0, 'records': 0,
                       'flags': [0, 0, 0, 0], 'lost_in_triggered': 0, 'lost_flagged': 0,
-                      'apb': 0, 'apb_waits': 0, 'cut_short': 0, 'injections': 0}
+                      'apb': 0, 'apb_waits': 0, 'cut_short': 0, 'injections': 0,
+                      'bound_late': 0, 'bound_early': 0}
         self.wall_start = None
         self.cpu_start = None
 
@@ -564,8 +565,15 @@ class Env:
 
     def _judge(self, index, words, cycles):
         model = self.model
-        event = model.events[index]
         verdict = model.judge(index, words)
+
+        # the lost hits of the bound that the event follows
+        event = model.late.events[index]
+        if verdict == 'bound' and words != event.words:
+            event = model.early.events[index]
+            self.stats['bound_early'] += 1
+        elif verdict == 'bound':
+            self.stats['bound_late'] += 1
         self.stats['events'] += 1
         self.stats['records'] += len(event.records)
         flags = words[0] & 0xF

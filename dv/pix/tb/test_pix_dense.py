@@ -31,10 +31,11 @@ async def test_dense_regions(dut):
     stats = env.stats
     env.log.info('dense: %d crossings, %d dense hits, %d pixel hits, %d lost in %d regions, '
                  '%d events, %d with HIT_LOST, %d equal bit for bit, %d within the slot-hold '
-                 'bounds, %d differing'
+                 'bounds (%d as the late bound, %d as the early one), %d differing'
                  % (crossings, traffic.counts['dense'], totals['pixel_hits'],
                     totals['lost_pixels'], totals['lost_regions'], stats['events'],
-                    stats['flags'][0], stats['exact'], stats['bound'], stats['bad']))
+                    stats['flags'][0], stats['exact'], stats['bound'], stats['bound_late'],
+                    stats['bound_early'], stats['bad']))
     assert totals['lost_regions'] > 0 and stats['flags'][0] > 0
     assert stats['lost_flagged'] == stats['lost_in_triggered']
     assert stats['events'] == totals['accepted'] == stats['exact'] + stats['bound']
