@@ -19,6 +19,13 @@ drives the ports after the falling edge of ``clk``, samples them in the
 read-only phase of the same cycle, and compares every cycle of the frame port
 with the model, so a missing, extra, early, late or wrong beat fails at once.
 
+A lane's bits are taken only with its valid, and one write of the 9,288-bit
+lane bus costs the simulator more than the rest of a cycle. The testbench
+therefore writes ``lane_data`` only when a word due in that cycle is not yet
+on it, and each write puts the next word of every lane on the bus, which
+comes to about one write per crossing. A lane whose valid is low carries its
+last word or its next one.
+
 The model is cycle-stepped. It holds the 36 lane FIFOs, the alignment state,
 the release rule, the two register banks with the commit rules, the frame
 queue, the counters and the spy RAMs. For the contents of a crossing it calls
@@ -80,7 +87,8 @@ one simulation in ``make cal-test`` with a fixed seed, from a random initial
 state of every flop, except test_cal_targets and test_cal_recovery, whose
 cases run as simulations of their own so that they run side by side. Every
 test is stopped by a cycle watchdog sized from the crossings it asks for, so
-a hang ends as a failure.
+a hang ends as a failure. A test also ends at its 21st error in the cycle
+loop, because a failed run gains nothing by going on.
 
 .. table:: Top-level tests
 
@@ -134,6 +142,13 @@ a hang ends as a failure.
                          window of the input and output spy, in its first and last
                          cycle, and in the first cycle after it
    ====================  ==============================================================
+
+Each latency of test_cal_targets takes one run of 20,000 crossings, which
+gives both its latency spread and its frame comparison. test_target_recovery
+keeps a run of its own. Its single faults start a recovery about every 350
+crossings, and the crossings that a recovery loses have no frame. Its 20,000
+crossings gave 16,376 frames after 57 faults (``make cal-test``), so that run
+could not give 20,000 frames of fault-free traffic at L = 64 or L = 200.
 
 The unit benches are listed in the following table.
 
@@ -293,6 +308,44 @@ that hit them.
                                   each of the six ordered pairs
    =============================  ==============================================  =================================
 
+2.3 Test bugs
+-------------
+
+Every row of ``dv/cal/mutants/mutants.tsv`` is run by ``make cal-mutants``
+against one short case, which must fail on the faulty copy. A failed check of
+the testbench, a failed assertion of a bound checker and the cycle watchdog
+count as a kill. The cases are listed in the following table.
+
+.. table:: Killing cases of the test bugs (``make cal-mutants``)
+
+   ===============================================  =======================================
+   Case                                             Test bugs
+   ===============================================  =======================================
+   test_cal_cover test_sum_saturation               C01, C04, C05, C11, C12, C13, C14, C15,
+                                                    C18, C23, C27, C32, C34, C35
+   test_cal_jets test_jet_single_block              C09
+   test_cal_modes test_enable_cleared_in_flight     C17
+   test_cal_regs test_reset_values                  C16, C30, C36
+   test_cal_regs test_pslverr_while_commit_pending  C26
+   test_cal_hunting test_commit_meets_marker        C10
+   test_cal_spy test_freeze_by_mask                 C29
+   align bench test_first_start_and_steady          C06, C07, C22, C25
+   sort bench test_directed                         C08
+   sort bench test_random                           C02
+   test_cal_random test_random_l200                 C31, C33
+   ===============================================  =======================================
+
+test_sum_saturation sends about 36 frames in which et, ht, ex and ey are
+saturated at each end and in range, so a fault of the sums or of the frame
+path shows within them. C14 and C34 leave every frame correct and are killed
+by the bound checkers of the sums unit and the frame FIFO. C09 adds jets below
+HT_THR to HT, and test_jet_single_block has such jets at HT_THR = 60. C17
+counts the frame queue level down on a write, so the queue goes on fetching
+once it has run empty and sends a stale frame. Its case clears ENABLE with
+frames in flight, after which the queue runs empty. C02, C26, C31 and C33
+survive their cases and are proved equivalent (section 2.1). Seventeen of the
+rows named test_cal_random before, which took a run of 3,000 crossings each.
+
 3 Results
 =========
 
@@ -300,20 +353,24 @@ The figures of the targets are in the README, each with the make target that
 measured it. The tests that fail and stay in the suite are listed in
 ``dv/cal/known_issues.txt``.
 
-``make cal-coverage`` runs every unit bench and every top-level module under
+``make cal-coverage`` runs every unit bench and every top-level case under
 Verilator, from a random state of every flop, and merges their coverage of
-``rtl/``. Its results are listed in the following table.
+``rtl/``. It leaves out five long runs of 3,000 crossings each: both cases of
+test_cal_targets, test_target_recovery, test_random_l200 and test_depth. They
+reach no line, branch or cover point that the other runs miss, and they still
+run in ``make cal-test``. The results are listed in the following table,
+together with those of the same script with no run left out.
 
 .. table:: Coverage (``make cal-coverage``)
 
-   ============  ======  ======================
-   Measure       Target  Measured
-   ============  ======  ======================
-   line          90%     99.2% (377 of 380)
-   branch        90%     100.0% (418 of 418)
-   cover points  all     59 of 59
-   tests                 95 passed, 0 failed
-   ============  ======  ======================
+   ============  ======  ======================  ======================
+   Measure       Target  Measured                With the long runs
+   ============  ======  ======================  ======================
+   line          90%     99.2% (384 of 387)      99.2% (384 of 387)
+   branch        90%     100.0% (432 of 432)     100.0% (432 of 432)
+   cover points  all     59 of 59                59 of 59
+   tests                 90 passed, 0 failed     95 passed, 0 failed
+   ============  ======  ======================  ======================
 
 The three lines missed are the body of the constant function
 ``core_lane_mask`` in ``vmt_cal_align``, which is evaluated during
