@@ -108,33 +108,55 @@ module vmt_pix_region
   // Expiry
   // ==========================================================================
   logic            [PIX_SLOTS-1:0]                                       expire;
+  logic            [PIX_SLOTS-1:0]                                       free_kept;
+  logic            [PIX_SLOTS-1:0]                                       free_dropped;
   logic            [PIX_SLOTS-1:0]                                       free_now;
 
   always_comb begin
     for (int j = 0; j < PIX_SLOTS; j++) begin
-      expire[j]   = state_q[j] == PIX_SLOT_WAITING && tick_q[j] == strobe.expiry;
-      free_now[j] = state_q[j] == PIX_SLOT_FREE || (expire[j] && !strobe.accept);
+      expire[j]       = state_q[j] == PIX_SLOT_WAITING && tick_q[j] == strobe.expiry;
+      free_kept[j]    = state_q[j] == PIX_SLOT_FREE;
+      free_dropped[j] = free_kept[j] || expire[j];
+      free_now[j]     = strobe.accept ? free_kept[j] : free_dropped[j];
     end
   end
 
   // ==========================================================================
   // Allocation
   // ==========================================================================
-  // Every hit that starts at one strobe goes to the lowest free slot.
+  // Every hit that starts at one strobe goes to the lowest free slot. The
+  // slot is found both for an accepted strobe, which keeps the expiring slot,
+  // and for one that drops it, and the accept bit picks one of the two last,
+  // to keep the broadcast accept off the search.
   logic [     PIX_SLOTS-1:0] alloc;
   logic [PIX_SLOT_IDX_W-1:0] alloc_index;
   logic                      alloc_any;
+  logic [PIX_SLOT_IDX_W-1:0] kept_index;
+  logic                      kept_any;
+  logic [PIX_SLOT_IDX_W-1:0] dropped_index;
+  logic                      dropped_any;
 
   always_comb begin
-    alloc       = '0;
-    alloc_index = '0;
-    alloc_any   = 1'b0;
+    kept_index    = '0;
+    kept_any      = 1'b0;
+    dropped_index = '0;
+    dropped_any   = 1'b0;
     for (int j = PIX_SLOTS - 1; j >= 0; j--) begin
-      if (free_now[j]) begin
-        alloc_index = PIX_SLOT_IDX_W'(j);
-        alloc_any   = 1'b1;
+      if (free_kept[j]) begin
+        kept_index = PIX_SLOT_IDX_W'(j);
+        kept_any   = 1'b1;
+      end
+      if (free_dropped[j]) begin
+        dropped_index = PIX_SLOT_IDX_W'(j);
+        dropped_any   = 1'b1;
       end
     end
+  end
+
+  always_comb begin
+    alloc_index        = strobe.accept ? kept_index : dropped_index;
+    alloc_any          = strobe.accept ? kept_any : dropped_any;
+    alloc              = '0;
     alloc[alloc_index] = alloc_any && start != '0;
   end
 
@@ -219,7 +241,9 @@ module vmt_pix_region
   // Slots
   // ==========================================================================
   // Slots change only at a strobe or a grant, and their fields only at a
-  // strobe, so each group sits behind one enable.
+  // strobe. Every slot free after expiry takes the hit map and tick of the
+  // strobe, not only the one allocated, which keeps the allocation search
+  // off the enables of those fields. Fields of a free slot are never read.
   pix_slot_state_e [PIX_SLOTS-1:0] state_next;
   logic                            state_en;
 
@@ -249,9 +273,11 @@ module vmt_pix_region
   always_ff @(posedge clk) begin
     if (strobe.strobe) begin
       for (int j = 0; j < PIX_SLOTS; j++) begin
-        if (alloc[j]) begin
-          tick_q[j]    <= strobe.tick;
+        if (free_now[j]) begin
           hit_map_q[j] <= start;
+          if (start != '0) begin
+            tick_q[j] <= strobe.tick;
+          end
         end
         if (expire[j] && strobe.accept) begin
           tag_q[j] <= strobe.tag;
