@@ -63,50 +63,127 @@ module vmt_pix_core
   // ==========================================================================
   // Broadcast and sample stage
   // ==========================================================================
-  // Each row of regions has its own copy of the broadcast register, which
-  // keeps the fan-out of the expiry tick and mask word to four regions.
-  pix_bcast_t [               SIDE-1:0]                          bcast_q;
-  pix_bcast_t [               SIDE-1:0]                          row_bcast;
-  logic       [               SIDE-1:0]                          strobe_q;
-  logic       [               SIDE-1:0]                          mask_write_q;
-  logic       [               SIDE-1:0]                          mask_read_q;
-  logic       [PIX_CORE_PIXEL_SIDE-1:0][PIX_CORE_PIXEL_SIDE-1:0] sample_q;
+  // The strobe fields load only with a strobe, and the samples too, which
+  // keeps the regions quiet between crossings. The column holds its samples
+  // from the capture until after the strobe has reached the core.
+  logic                                                           strobe_q;
+  pix_strobe_t                                                    strobe_fields_q;
+  logic        [PIX_CORE_PIXEL_SIDE-1:0][PIX_CORE_PIXEL_SIDE-1:0] sample_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      strobe_q     <= '0;
-      mask_write_q <= '0;
-      mask_read_q  <= '0;
+      strobe_q <= 1'b0;
     end else begin
-      strobe_q     <= {SIDE{column_core_bcast.strobe.strobe}};
-      mask_write_q <= {SIDE{column_core_bcast.mask.write}};
-      mask_read_q  <= {SIDE{column_core_bcast.mask.read}};
+      strobe_q <= column_core_bcast.strobe.strobe;
     end
   end
 
-  // The fields and the samples load only with a strobe or a mask command,
-  // which keeps the regions quiet between crossings. The column holds its
-  // samples from the capture until after the strobe has reached the core.
-  logic bcast_load;
-
-  assign bcast_load = column_core_bcast.strobe.strobe || column_core_bcast.mask.write ||
-      column_core_bcast.mask.read;
-
   always_ff @(posedge clk) begin
-    if (bcast_load) begin
-      bcast_q <= {SIDE{column_core_bcast}};
-    end
     if (column_core_bcast.strobe.strobe) begin
-      sample_q <= column_core_sample;
+      strobe_fields_q <= column_core_bcast.strobe;
+      sample_q        <= column_core_sample;
     end
+  end
+
+  // ==========================================================================
+  // Mask commands
+  // ==========================================================================
+  // Each row of regions takes a mask write through registers of its own,
+  // loaded only when the word falls in that row. The word match is thus
+  // decoded here once per row, and every register differs from those of
+  // the other rows, so synthesis cannot merge them into one net that
+  // drives the sample logic of every region in the matrix.
+  localparam int unsigned LINE_W = (PIX_REGION_SIDE > 1) ? $clog2(PIX_REGION_SIDE) : 1;
+  localparam int unsigned ROW_BITS = PIX_CORE_PIXEL_SIDE;
+  localparam int unsigned SLICE_SHIFT = $clog2(ROW_BITS);
+  localparam int unsigned SLICES = PIX_APB_DATA_W / ROW_BITS;
+  localparam int unsigned SLICE_W = (SLICES > 1) ? $clog2(SLICES) : 1;
+
+  if ((1 << SLICE_SHIFT) != ROW_BITS || PIX_APB_DATA_W % ROW_BITS != 0) begin : g_row_word_check
+    $error("a pixel row of a core must fill one aligned slice of a mask word");
+  end
+
+  logic      [SIDE-1:0][PIX_REGION_SIDE-1:0][PIX_MASK_WORD_W-1:0] row_word;
+  logic      [SIDE-1:0][        SLICE_W-1:0]                      row_slice;
+  logic      [SIDE-1:0]                                           row_write;
+  logic      [SIDE-1:0][         LINE_W-1:0]                      row_line;
+  logic      [SIDE-1:0]                                           row_write_q;
+  logic      [SIDE-1:0][         LINE_W-1:0]                      row_line_q;
+  pix_mask_e [SIDE-1:0]                                           row_select_q;
+  logic      [SIDE-1:0][       ROW_BITS-1:0]                      row_data_q;
+
+  for (genvar row = 0; row < SIDE; row++) begin : g_row
+    for (genvar line = 0; line < PIX_REGION_SIDE; line++) begin : g_line
+      assign row_word[row][line] =
+          PIX_MASK_WORD_W'(pixel_number[SIDE*row][PIX_REGION_SIDE*line] >> MASK_BIT_W);
+    end
+
+    assign row_slice[row] = SLICE_W'(pixel_number[SIDE*row][0] >> SLICE_SHIFT);
   end
 
   always_comb begin
     for (int row = 0; row < SIDE; row++) begin
-      row_bcast[row]               = bcast_q[row];
-      row_bcast[row].strobe.strobe = strobe_q[row];
-      row_bcast[row].mask.write    = mask_write_q[row];
-      row_bcast[row].mask.read     = mask_read_q[row];
+      row_write[row] = 1'b0;
+      row_line[row]  = '0;
+      for (int line = 0; line < PIX_REGION_SIDE; line++) begin
+        if (column_core_bcast.mask.word == row_word[row][line]) begin
+          row_write[row] = column_core_bcast.mask.write;
+          row_line[row]  = LINE_W'(line);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_write_q <= '0;
+    end else begin
+      row_write_q <= row_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int row = 0; row < SIDE; row++) begin
+      if (row_write[row]) begin
+        row_line_q[row]   <= row_line[row];
+        row_select_q[row] <= column_core_bcast.mask.select;
+        row_data_q[row]   <= column_core_bcast.mask.data[ROW_BITS*row_slice[row]+:ROW_BITS];
+      end
+    end
+  end
+
+  // mask read command
+  logic                            mask_read_q;
+  pix_mask_e                       mask_select_q;
+  logic      [PIX_MASK_WORD_W-1:0] mask_word_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_read_q <= 1'b0;
+    end else begin
+      mask_read_q <= column_core_bcast.mask.read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (column_core_bcast.mask.read) begin
+      mask_select_q <= column_core_bcast.mask.select;
+      mask_word_q   <= column_core_bcast.mask.word;
+    end
+  end
+
+  // what each row of regions sees
+  pix_bcast_t [SIDE-1:0] row_bcast;
+
+  always_comb begin
+    for (int row = 0; row < SIDE; row++) begin
+      row_bcast[row].strobe = strobe_fields_q;
+      row_bcast[row].strobe.strobe = strobe_q;
+      row_bcast[row].mask.write = row_write_q[row];
+      row_bcast[row].mask.read = 1'b0;
+      row_bcast[row].mask.select = row_select_q[row];
+      row_bcast[row].mask.word = row_word[row][row_line_q[row]];
+      row_bcast[row].mask.data = PIX_APB_DATA_W'(row_data_q[row]) << (ROW_BITS * row_slice[row]);
     end
   end
 
@@ -114,7 +191,6 @@ module vmt_pix_core
   // Regions
   // ==========================================================================
   logic                                               read_valid;
-  logic        [PIX_TAG_W-1:0]                        read_tag;
   logic        [PIX_TAG_W-1:0]                        region_tag_q;
   logic        [  REGIONS-1:0]                        grant_q;
   logic        [  REGIONS-1:0]                        region_req;
@@ -172,15 +248,15 @@ module vmt_pix_core
       strobe_s1     <= 1'b0;
       count_valid_q <= 1'b0;
     end else begin
-      strobe_s1     <= strobe_q[0];
+      strobe_s1     <= strobe_q;
       count_valid_q <= strobe_s1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (strobe_q[0]) begin
-      accept_s1 <= bcast_q[0].strobe.accept;
-      tag_s1    <= bcast_q[0].strobe.tag;
+    if (strobe_q) begin
+      accept_s1 <= strobe_fields_q.accept;
+      tag_s1    <= strobe_fields_q.tag;
     end
   end
 
@@ -209,21 +285,18 @@ module vmt_pix_core
   // ==========================================================================
   // Tag counts
   // ==========================================================================
-  // Each entry holds the grants still to be given for its tag. The entry of
-  // the read pointer counts down with every grant, so zero means done.
+  // Each entry holds the grants of its tag, written at an accepted strobe.
+  // The grants left of the read tag are counted down in remaining_q rather
+  // than in the table, which keeps the table off the grant path.
   logic [        PIX_TAGS-1:0][PIX_CORE_COUNT_W-1:0] tag_count_q;
   logic [        PIX_TAGS-1:0]                       tag_pending;
   logic                                              decide;
   logic [PIX_CORE_COUNT_W-1:0]                       remaining;
 
-  assign remaining = tag_count_q[read_tag];
-
   for (genvar t = 0; t < PIX_TAGS; t++) begin : g_tag
     logic fill;
-    logic take;
 
     assign fill = strobe_s1 && accept_s1 && tag_s1 == PIX_TAG_W'(t);
-    assign take = decide && read_tag == PIX_TAG_W'(t);
     assign tag_pending[t] = tag_count_q[t] != '0;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -231,8 +304,6 @@ module vmt_pix_core
         tag_count_q[t] <= '0;
       end else if (fill) begin
         tag_count_q[t] <= triggered_sum;
-      end else if (take) begin
-        tag_count_q[t] <= tag_count_q[t] - COUNT_ONE;
       end
     end
   end
@@ -246,67 +317,123 @@ module vmt_pix_core
   // with a zero count cost no cycle. It never moves in a cycle that decides
   // a grant, because the regions take that grant against the same tag in the
   // next cycle.
-  logic [PIX_TAG_PTR_W-1:0] open_q;
-  logic [PIX_TAG_PTR_W-1:0] read_ptr_q;
-  logic [PIX_TAG_PTR_W-1:0] read_ptr_next;
-  logic                     move;
+  logic [   PIX_TAG_PTR_W-1:0] open_q;
+  logic [        PIX_TAGS-1:0] open_select_q;
+  logic [   PIX_TAG_PTR_W-1:0] read_ptr_q;
+  logic [        PIX_TAGS-1:0] read_select_q;
+  logic [        PIX_TAGS-1:0] read_above_q;
+  logic [PIX_CORE_COUNT_W-1:0] remaining_q;
+  logic                        move;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_q <= '0;
+      open_q        <= '0;
+      open_select_q <= PIX_TAGS'(1);
     end else begin
       open_q <= column_core_open;
+      for (int t = 0; t < PIX_TAGS; t++) begin
+        open_select_q[t] <= column_core_open[PIX_TAG_W-1:0] == PIX_TAG_W'(t);
+      end
     end
   end
 
   assign read_valid = open_q != read_ptr_q;
-  assign read_tag   = read_ptr_q[PIX_TAG_W-1:0];
+  assign remaining  = remaining_q;
   assign move       = read_valid && remaining == '0;
 
-  // The step looks for the first pending tag after the pointer's tag, first
-  // above it in this lap and then from tag 0 in the next, so it needs no
-  // adder on the pointer.
-  logic [PIX_TAG_W-1:0] open_tag;
-  logic [ PIX_TAGS-1:0] above_read;
-  logic [ PIX_TAGS-1:0] below_open;
-  logic [ PIX_TAGS-1:0] in_window;
-  logic [ PIX_TAGS-1:0] ahead_this_lap;
-  logic [ PIX_TAGS-1:0] ahead_next_lap;
-  logic [PIX_TAG_W-1:0] this_lap_tag;
-  logic [PIX_TAG_W-1:0] next_lap_tag;
+  // Tags with grants ahead of the pointer. A tag is marked as the open
+  // pointer passes it with a nonzero count, which the open pointer does one
+  // tag at a time, and cleared as the read pointer lands on it.
+  logic [PIX_TAGS-1:0] ready_q;
+  logic [PIX_TAGS-1:0] opening;
+  logic [PIX_TAGS-1:0] landing;
+  logic [PIX_TAGS-1:0] next_select_q;
+  logic                next_lap_q;
 
-  assign open_tag = open_q[PIX_TAG_W-1:0];
+  assign opening = (column_core_open != open_q) ? open_select_q & tag_pending : '0;
+  assign landing = move ? next_select_q : read_select_q;
 
-  always_comb begin
-    for (int t = 0; t < PIX_TAGS; t++) begin
-      above_read[t] = PIX_TAG_W'(t) > read_tag;
-      below_open[t] = PIX_TAG_W'(t) < open_tag;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= (ready_q | opening) & ~landing;
     end
   end
 
-  assign in_window = (open_tag > read_tag) ? above_read & below_open : above_read | below_open;
-  assign ahead_this_lap = tag_pending & in_window & above_read;
-  assign ahead_next_lap = tag_pending & in_window & ~above_read;
+  // The next tag is searched a cycle ahead and taken with the move. A search
+  // that missed the last move or a tag opened in the last cycle stops short,
+  // at the open pointer of its cycle or at the pointer itself, and the next
+  // move goes on from there, so no tag with grants is passed.
+  logic [PIX_TAGS-1:0] ahead_this_lap;
+  logic [PIX_TAGS-1:0] ahead_next_lap;
+  logic [PIX_TAGS-1:0] this_lap_select;
+  logic [PIX_TAGS-1:0] next_lap_select;
+  logic [PIX_TAGS-1:0] next_select;
+  logic                next_lap;
+
+  assign ahead_this_lap = ready_q & read_above_q;
+  assign ahead_next_lap = ready_q & ~read_above_q;
 
   always_comb begin
-    this_lap_tag = '0;
-    next_lap_tag = '0;
+    this_lap_select = '0;
+    next_lap_select = '0;
     for (int t = PIX_TAGS - 1; t >= 0; t--) begin
       if (ahead_this_lap[t]) begin
-        this_lap_tag = PIX_TAG_W'(t);
+        this_lap_select    = '0;
+        this_lap_select[t] = 1'b1;
       end
       if (ahead_next_lap[t]) begin
-        next_lap_tag = PIX_TAG_W'(t);
+        next_lap_select    = '0;
+        next_lap_select[t] = 1'b1;
       end
     end
   end
 
   always_comb begin
-    read_ptr_next = open_q;
+    next_select = open_select_q;
+    next_lap    = open_q[PIX_TAG_W];
     if (ahead_this_lap != '0) begin
-      read_ptr_next = {read_ptr_q[PIX_TAG_W], this_lap_tag};
+      next_select = this_lap_select;
+      next_lap    = read_ptr_q[PIX_TAG_W];
     end else if (ahead_next_lap != '0) begin
-      read_ptr_next = {!read_ptr_q[PIX_TAG_W], next_lap_tag};
+      next_select = next_lap_select;
+      next_lap    = !read_ptr_q[PIX_TAG_W];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_select_q <= PIX_TAGS'(1);
+      next_lap_q    <= 1'b0;
+    end else begin
+      next_select_q <= next_select;
+      next_lap_q    <= next_lap;
+    end
+  end
+
+  // tag, count and upper tags of the next tag and the count of the read tag
+  logic [       PIX_TAG_W-1:0] next_tag;
+  logic [PIX_CORE_COUNT_W-1:0] next_count;
+  logic [        PIX_TAGS-1:0] next_above;
+  logic [PIX_CORE_COUNT_W-1:0] read_count;
+
+  always_comb begin
+    logic below;
+    below      = 1'b0;
+    next_tag   = '0;
+    next_count = '0;
+    read_count = '0;
+    for (int t = 0; t < PIX_TAGS; t++) begin
+      next_above[t] = below;
+      below         = below | next_select_q[t];
+      if (next_select_q[t]) begin
+        next_tag   = next_tag | PIX_TAG_W'(t);
+        next_count = next_count | tag_count_q[t];
+      end
+      if (read_select_q[t]) begin
+        read_count = read_count | tag_count_q[t];
+      end
     end
   end
 
@@ -314,11 +441,29 @@ module vmt_pix_core
   // their load off the pointer's own step.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_ptr_q   <= '0;
-      region_tag_q <= '0;
+      read_ptr_q    <= '0;
+      read_select_q <= PIX_TAGS'(1);
+      read_above_q  <= ~PIX_TAGS'(1);
+      region_tag_q  <= '0;
     end else if (move) begin
-      read_ptr_q   <= read_ptr_next;
-      region_tag_q <= read_ptr_next[PIX_TAG_W-1:0];
+      read_ptr_q    <= {next_lap_q, next_tag};
+      read_select_q <= next_select_q;
+      read_above_q  <= next_above;
+      region_tag_q  <= next_tag;
+    end
+  end
+
+  // While the pointer waits at the open pointer its count follows the
+  // table, so it holds the fill of the tag by the time the tag opens.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remaining_q <= '0;
+    end else if (move) begin
+      remaining_q <= next_count;
+    end else if (!read_valid) begin
+      remaining_q <= read_count;
+    end else if (decide) begin
+      remaining_q <= remaining_q - COUNT_ONE;
     end
   end
 
@@ -434,10 +579,9 @@ module vmt_pix_core
     mask_word = '0;
     for (int k = 0; k < REGIONS; k++) begin
       for (int p = 0; p < PIX_REGION_PIXELS; p++) begin
-        if (bcast_q[0].mask.word == PIX_MASK_WORD_W'(pixel_number[k][p] >> MASK_BIT_W)) begin
+        if (mask_word_q == PIX_MASK_WORD_W'(pixel_number[k][p] >> MASK_BIT_W)) begin
           mask_word[MASK_BIT_W'(pixel_number[k][p])] =
-              (bcast_q[0].mask.select == PIX_MASK_ENABLE) ? region_enable[k][p] :
-              region_inject[k][p];
+              (mask_select_q == PIX_MASK_ENABLE) ? region_enable[k][p] : region_inject[k][p];
         end
       end
     end
@@ -447,12 +591,12 @@ module vmt_pix_core
     if (!rst_n) begin
       mask_valid_q <= 1'b0;
     end else begin
-      mask_valid_q <= mask_read_q[0];
+      mask_valid_q <= mask_read_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (mask_read_q[0]) begin
+    if (mask_read_q) begin
       mask_data_q <= mask_word;
     end
   end
