@@ -217,11 +217,30 @@ module vmt_pix_column
     end
   end
 
+  // The head is read through a one-hot copy of the read pointer, which
+  // keeps the pointer's decode off the path into the merge registers.
+  logic [WORK_DEPTH-1:0] work_read_select_q;
+  logic [PIX_TAG_PTR_W-1:0] work_head_tag;
+  logic [CORES-1:0] work_head_cores;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      work_read_q <= '0;
+      work_read_q        <= '0;
+      work_read_select_q <= WORK_DEPTH'(1);
     end else if (work_pop) begin
-      work_read_q <= work_read_q + WORK_PTR_W'(1);
+      work_read_q        <= work_read_q + WORK_PTR_W'(1);
+      work_read_select_q <= {work_read_select_q[WORK_DEPTH-2:0], work_read_select_q[WORK_DEPTH-1]};
+    end
+  end
+
+  always_comb begin
+    work_head_tag   = '0;
+    work_head_cores = '0;
+    for (int entry = 0; entry < WORK_DEPTH; entry++) begin
+      if (work_read_select_q[entry]) begin
+        work_head_tag   = work_head_tag | work_tag_mem[entry];
+        work_head_cores = work_head_cores | work_cores_mem[entry];
+      end
     end
   end
 
@@ -275,8 +294,8 @@ module vmt_pix_column
       read_ptr_q   <= '0;
       read_cores_q <= '0;
     end else if (work_pop) begin
-      read_ptr_q   <= work_tag_mem[work_read_q[WORK_IDX_W-1:0]];
-      read_cores_q <= work_cores_mem[work_read_q[WORK_IDX_W-1:0]];
+      read_ptr_q   <= work_head_tag;
+      read_cores_q <= work_head_cores;
     end else if (merge_core_done) begin
       read_cores_q <= read_cores_left;
     end
