@@ -39,16 +39,23 @@ module vmt_pix_builder
   // ==========================================================================
   // State
   // ==========================================================================
-  // pending_q holds the columns of the event with records still to send, the
-  // lowest of them being the current column with remain_q records left.
-  build_phase_e                 phase_q;
-  logic         [PIX_TAG_W-1:0] tag_q;
-  logic         [  COLUMNS-1:0] pending_q;
-  logic         [  COUNT_W-1:0] remain_q;
-  logic                         out_valid_q;
-  logic         [PIX_OUT_W-1:0] out_data_q;
-  logic                         out_last_q;
-  logic                         out_load;
+  // The columns of the event with records still to send are held in order
+  // as one-hot selects: first_q is the current column with remain_q records
+  // left, second_q and third_q the next two, and beyond_q the rest. The
+  // column counts are copied at the header, so that no hit word depends on
+  // the trigger table's output, which out_ready steers in a release cycle.
+  build_phase_e                              phase_q;
+  logic         [PIX_TAG_W-1:0]              tag_q;
+  logic         [  COLUMNS-1:0]              first_q;
+  logic         [  COLUMNS-1:0]              second_q;
+  logic         [  COLUMNS-1:0]              third_q;
+  logic         [  COLUMNS-1:0]              beyond_q;
+  logic         [  COUNT_W-1:0]              remain_q;
+  logic         [  COLUMNS-1:0][COUNT_W-1:0] counts_q;
+  logic                                      out_valid_q;
+  logic         [PIX_OUT_W-1:0]              out_data_q;
+  logic                                      out_last_q;
+  logic                                      out_load;
 
   assign out_load = !out_valid_q || out_ready;
 
@@ -58,6 +65,10 @@ module vmt_pix_builder
   pix_event_t               open_event;
   logic                     event_start;
   logic       [COLUMNS-1:0] event_columns;
+  logic       [COLUMNS-1:0] event_first;
+  logic       [COLUMNS-1:0] event_second;
+  logic       [COLUMNS-1:0] event_third;
+  logic       [COLUMNS-1:0] event_beyond;
   logic       [COUNT_W-1:0] event_first_count;
 
   assign open_event  = trigger_builder_event;
@@ -69,12 +80,38 @@ module vmt_pix_builder
     end
   end
 
+  // The first three columns with records and the rest are found for every
+  // column at once from the columns below it, rather than by three lowest
+  // searches in a row, because out_ready reaches these through the trigger
+  // table in the cycle of a release.
   always_comb begin
-    logic [COLUMNS-1:0] first;
-    first = lowest(event_columns);
+    for (int column = 0; column < COLUMNS; column++) begin
+      logic below_one;
+      logic below_two;
+      logic below_three;
+      below_one   = 1'b0;
+      below_two   = 1'b0;
+      below_three = 1'b0;
+      for (int a = 0; a < column; a++) begin
+        below_one = below_one || event_columns[a];
+        for (int b = a + 1; b < column; b++) begin
+          below_two = below_two || (event_columns[a] && event_columns[b]);
+          for (int c = b + 1; c < column; c++) begin
+            below_three = below_three || (event_columns[a] && event_columns[b] && event_columns[c]);
+          end
+        end
+      end
+      event_first[column]  = event_columns[column] && !below_one;
+      event_second[column] = event_columns[column] && below_one && !below_two;
+      event_third[column]  = event_columns[column] && below_two && !below_three;
+      event_beyond[column] = event_columns[column] && below_three;
+    end
+  end
+
+  always_comb begin
     event_first_count = '0;
     for (int column = 0; column < COLUMNS; column++) begin
-      if (first[column]) begin
+      if (event_first[column]) begin
         event_first_count = event_first_count | open_event.column_count[column];
       end
     end
@@ -90,6 +127,8 @@ module vmt_pix_builder
   logic      [COLUMNS-1:0] rest_columns;
   logic      [COLUMNS-1:0] second_column;
   logic      [COLUMNS-1:0] third_column;
+  logic      [COLUMNS-1:0] fourth_column;
+  logic      [COLUMNS-1:0] fifth_column;
   pix_half_t               first_head;
   pix_half_t               first_next_head;
   pix_half_t               second_head;
@@ -101,10 +140,12 @@ module vmt_pix_builder
   logic                    hits_ready;
   logic                    hits_send;
 
-  assign first_column  = lowest(pending_q);
-  assign rest_columns  = pending_q & ~first_column;
-  assign second_column = lowest(rest_columns);
-  assign third_column  = lowest(rest_columns & ~second_column);
+  assign first_column  = first_q;
+  assign second_column = second_q;
+  assign third_column  = third_q;
+  assign rest_columns  = second_q | third_q | beyond_q;
+  assign fourth_column = lowest(beyond_q);
+  assign fifth_column  = lowest(beyond_q & ~fourth_column);
 
   always_comb begin
     first_head      = '0;
@@ -119,10 +160,10 @@ module vmt_pix_builder
       end
       if (second_column[column]) begin
         second_head  = second_head | column_builder_head[column][0];
-        second_count = second_count | open_event.column_count[column];
+        second_count = second_count | counts_q[column];
       end
       if (third_column[column]) begin
-        third_count = third_count | open_event.column_count[column];
+        third_count = third_count | counts_q[column];
       end
     end
   end
@@ -148,22 +189,42 @@ module vmt_pix_builder
 
   // columns and count left after this hit word
   logic [COLUMNS-1:0] pending_next;
+  logic [COLUMNS-1:0] first_next;
+  logic [COLUMNS-1:0] second_next;
+  logic [COLUMNS-1:0] third_next;
+  logic [COLUMNS-1:0] beyond_next;
   logic [COUNT_W-1:0] remain_next;
 
   always_comb begin
-    pending_next = pending_q;
+    pending_next = first_column | rest_columns;
+    first_next   = first_q;
+    second_next  = second_q;
+    third_next   = third_q;
+    beyond_next  = beyond_q;
     remain_next  = remain_q - COUNT_TWO;
     if (pair_in_first) begin
       if (remain_q == COUNT_TWO) begin
         pending_next = rest_columns;
         remain_next  = second_count;
+        first_next   = second_q;
+        second_next  = third_q;
+        third_next   = fourth_column;
+        beyond_next  = beyond_q & ~fourth_column;
       end
     end else if (second_count == COUNT_ONE) begin
       pending_next = rest_columns & ~second_column;
       remain_next  = third_count;
+      first_next   = third_q;
+      second_next  = fourth_column;
+      third_next   = fifth_column;
+      beyond_next  = beyond_q & ~fourth_column & ~fifth_column;
     end else begin
       pending_next = rest_columns;
       remain_next  = second_count - COUNT_ONE;
+      first_next   = second_q;
+      second_next  = third_q;
+      third_next   = fourth_column;
+      beyond_next  = beyond_q & ~fourth_column;
     end
   end
 
@@ -225,23 +286,17 @@ module vmt_pix_builder
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_q   <= BUILD_HEADER;
-      pending_q <= '0;
-      remain_q  <= '0;
+      phase_q <= BUILD_HEADER;
     end else if (state_en) begin
       unique case (phase_q)
         BUILD_HITS: begin
-          phase_q   <= (pending_next == '0) ? BUILD_TRAILER : BUILD_HITS;
-          pending_q <= pending_next;
-          remain_q  <= remain_next;
+          phase_q <= (pending_next == '0) ? BUILD_TRAILER : BUILD_HITS;
         end
         BUILD_TRAILER: begin
           phase_q <= BUILD_HEADER;
         end
         default: begin
-          phase_q   <= (event_columns == '0) ? BUILD_TRAILER : BUILD_HITS;
-          pending_q <= event_columns;
-          remain_q  <= event_first_count;
+          phase_q <= (open_event.count == '0) ? BUILD_TRAILER : BUILD_HITS;
         end
       endcase
     end
@@ -255,9 +310,43 @@ module vmt_pix_builder
     end
   end
 
+  // The columns and counts load in every header cycle from the event shown,
+  // whether it starts or not, so that the header's start decision, which
+  // out_ready reaches through the trigger table, enables only the phase.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_q  <= '0;
+      second_q <= '0;
+      third_q  <= '0;
+      beyond_q <= '0;
+      remain_q <= '0;
+    end else if (phase_q == BUILD_HEADER) begin
+      first_q  <= event_first;
+      second_q <= event_second;
+      third_q  <= event_third;
+      beyond_q <= event_beyond;
+      remain_q <= event_first_count;
+    end else if (hits_send) begin
+      first_q  <= first_next;
+      second_q <= second_next;
+      third_q  <= third_next;
+      beyond_q <= beyond_next;
+      remain_q <= remain_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phase_q == BUILD_HEADER) begin
+      counts_q <= open_event.column_count;
+    end
+  end
+
   // ==========================================================================
   // Output register
   // ==========================================================================
+  // The data loads with every free output slot, whether or not a word is
+  // ready, which keeps the word's own logic off the enable of 64 flops. It is
+  // only read while out_valid is high.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q <= 1'b0;
@@ -269,7 +358,7 @@ module vmt_pix_builder
   end
 
   always_ff @(posedge clk) begin
-    if (state_en) begin
+    if (out_load) begin
       out_data_q <= word;
     end
   end
