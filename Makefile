@@ -400,22 +400,16 @@ PIX_UNITS    := $(sort $(notdir $(wildcard dv/pix/unit/*)))
 PIX_TESTS    := $(basename $(notdir $(sort $(wildcard dv/pix/tb/test_pix_*.py))))
 PIX_SPLIT    := $(basename $(notdir $(sort $(wildcard dv/pix/tb/test_pix_targets*.py))))
 PIX_CASES    := $(foreach t,$(PIX_SPLIT),$(foreach c,$(call test_cases,dv/pix/tb/$(t).py),$(BUILD)/pix/top/$(t)/$(c)/results.xml))
-# The 20,000-crossing target runs take hours at the simulator's rate on the
-# full matrix, so they run under make pix-targets, outside make ci.
-PIX_LONG     := $(addprefix $(BUILD)/pix/top/test_pix_targets/,\
-                  $(addsuffix /results.xml,test_target_l16 test_target_l500 test_target_loss_l500))
-PIX_RESULTS  := $(filter-out $(PIX_LONG),$(PIX_CASES)) \
+PIX_RESULTS  := $(PIX_CASES) \
                 $(foreach t,$(filter-out $(PIX_SPLIT),$(PIX_TESTS)),$(BUILD)/pix/top/$(t)/results.xml) \
                 $(foreach u,$(PIX_UNITS),$(BUILD)/pix/unit/$(u)/results.xml)
 
 .PHONY: pix-ci pix-lint pix-test pix-test-model pix-elab pix-formal pix-synth pix-mutants \
-        pix-coverage pix-targets
+        pix-coverage
 
 # As in cal-ci, the file list first and the long cases next.
-pix-ci: $(BUILD)/pix/sim/top.f .WAIT pix-coverage pix-test pix-mutants pix-formal pix-lint pix-elab
-
-pix-targets: $(PIX_LONG)
-	$(PYTHON) dv/check_results.py --known $(PIX_KNOWN) $(PIX_LONG)
+pix-ci: $(BUILD)/pix/sim/top.f .WAIT $(PIX_CASES) pix-coverage pix-test pix-mutants pix-formal \
+        pix-lint pix-elab
 
 pix-lint: $(BUILD)/pix/lint/done
 
