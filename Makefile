@@ -27,15 +27,15 @@ job_end     = @echo $$(( $$(date +%s) - $$(cat $(1)/job.start) )) > $(1)/job.sec
 all: ci
 
 # The longest jobs come first, so that make -j starts them early: the long
-# cases of both blocks, the coverage builds, the other tests, the mutants and
-# last the jobs that run no simulator. The file lists are made before the
-# rest, because make passes over a job whose input is still being made and
-# comes back to it only after every later job has started. The long cases
-# are named by variables further down, hence the second expansion.
+# cases of both blocks, the formal proofs, the coverage builds, the other
+# tests, the mutants and last lint and elaboration. The file lists are made
+# before the rest, because make passes over a job whose input is still being
+# made and comes back to it only after every later job has started. The long
+# cases are named by variables further down, hence the second expansion.
 .SECONDEXPANSION:
 ci: $(BUILD)/sim/top.f $(BUILD)/cal/sim/top.f .WAIT \
-    $$(TOP_LONG) $$(CAL_CASES) coverage cal-coverage test cal-test mutants cal-mutants \
-    formal lint elab cal-ci
+    $$(TOP_LONG) $$(CAL_CASES) formal coverage cal-coverage test cal-test mutants cal-mutants \
+    lint elab cal-ci
 
 # ============================================================================
 # Lint
