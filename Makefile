@@ -33,9 +33,9 @@ all: ci
 # made and comes back to it only after every later job has started. The long
 # cases are named by variables further down, hence the second expansion.
 .SECONDEXPANSION:
-ci: $(BUILD)/sim/top.f $(BUILD)/cal/sim/top.f .WAIT \
-    $$(TOP_LONG) $$(CAL_CASES) formal coverage cal-coverage test cal-test mutants cal-mutants \
-    lint elab cal-ci
+ci: $(BUILD)/sim/top.f $(BUILD)/cal/sim/top.f $(BUILD)/pix/sim/top.f .WAIT \
+    $$(PIX_CASES) $$(TOP_LONG) $$(CAL_CASES) formal coverage cal-coverage test cal-test mutants cal-mutants \
+    lint elab cal-ci pix-ci
 
 # ============================================================================
 # Lint
@@ -408,8 +408,8 @@ PIX_RESULTS  := $(PIX_CASES) \
         pix-coverage
 
 # As in cal-ci, the file list first and the long cases next.
-pix-ci: $(BUILD)/pix/sim/top.f .WAIT $(PIX_CASES) pix-coverage pix-test pix-mutants pix-formal \
-        pix-lint pix-elab
+pix-ci: $(BUILD)/pix/sim/top.f .WAIT $(PIX_CASES) pix-test pix-mutants pix-formal pix-lint \
+        pix-elab
 
 pix-lint: $(BUILD)/pix/lint/done
 
