@@ -171,7 +171,10 @@ module vmt_pix_column
   // Each accepted strobe takes the next tag, in the order of the trigger
   // unit's allocation pointer. Only tags with records in this column enter
   // the queue, with the cores that hold them, so the merge never spends a
-  // cycle on an empty tag or core.
+  // cycle on an empty tag or core. The entry is written a cycle after the
+  // counts, from registers, which keeps the counts' fan-out to every entry
+  // off the same cycle as their compare. The merge cannot read it earlier
+  // anyway, because its tag opens several cycles after the counts.
   logic                     count_accept;
   logic [        CORES-1:0] count_cores;
   logic [PIX_TAG_PTR_W-1:0] counted_ptr_q;
@@ -180,6 +183,9 @@ module vmt_pix_column
   logic [   WORK_PTR_W-1:0] work_write_q;
   logic [   WORK_PTR_W-1:0] work_read_q;
   logic                     work_push;
+  logic                     push_q;
+  logic [PIX_TAG_PTR_W-1:0] push_tag_q;
+  logic [        CORES-1:0] push_cores_q;
   logic                     work_pop;
   logic                     work_empty;
 
@@ -202,17 +208,32 @@ module vmt_pix_column
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_q <= 1'b0;
+    end else begin
+      push_q <= work_push;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (work_push) begin
-      work_tag_mem[work_write_q[WORK_IDX_W-1:0]]   <= counted_ptr_q;
-      work_cores_mem[work_write_q[WORK_IDX_W-1:0]] <= count_cores;
+      push_tag_q   <= counted_ptr_q;
+      push_cores_q <= count_cores;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_q) begin
+      work_tag_mem[work_write_q[WORK_IDX_W-1:0]]   <= push_tag_q;
+      work_cores_mem[work_write_q[WORK_IDX_W-1:0]] <= push_cores_q;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       work_write_q <= '0;
-    end else if (work_push) begin
+    end else if (push_q) begin
       work_write_q <= work_write_q + WORK_PTR_W'(1);
     end
   end
@@ -249,10 +270,13 @@ module vmt_pix_column
   // ==========================================================================
   // read_ptr_q is the tag being merged. It is read only once the open
   // pointer has passed it, and its cores are taken in row order, each up to
-  // the record that carries its last bit.
+  // the record that carries its last bit. The lowest core left is kept as a
+  // one-hot register beside the cores, which keeps its search off the loop
+  // from the core heads to the next merge step.
   logic                               read_valid_q;
   logic           [PIX_TAG_PTR_W-1:0] read_ptr_q;
   logic           [        CORES-1:0] read_cores_q;
+  logic           [        CORES-1:0] read_select_q;
   logic           [        CORES-1:0] read_select;
   logic           [        CORES-1:0] read_cores_left;
   logic                               read_open;
@@ -263,7 +287,7 @@ module vmt_pix_column
   logic                               merge_tag_done;
 
   assign read_open   = read_valid_q && read_ptr_q != open_q;
-  assign read_select = read_cores_q & (~read_cores_q + CORES'(1));
+  assign read_select = read_select_q;
 
   always_comb begin
     select_head = '0;
@@ -291,13 +315,16 @@ module vmt_pix_column
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_ptr_q   <= '0;
-      read_cores_q <= '0;
+      read_ptr_q    <= '0;
+      read_cores_q  <= '0;
+      read_select_q <= '0;
     end else if (work_pop) begin
-      read_ptr_q   <= work_head_tag;
-      read_cores_q <= work_head_cores;
+      read_ptr_q    <= work_head_tag;
+      read_cores_q  <= work_head_cores;
+      read_select_q <= work_head_cores & (~work_head_cores + CORES'(1));
     end else if (merge_core_done) begin
-      read_cores_q <= read_cores_left;
+      read_cores_q  <= read_cores_left;
+      read_select_q <= read_cores_left & (~read_cores_left + CORES'(1));
     end
   end
 
