@@ -54,8 +54,12 @@ else
   units=""
   split_args=""
   start_state=2
-  split_tests="test_top_targets test_top_recovery test_top_review"
-  left_out=""
+  # The runs of random or target traffic reach no line or branch that the
+  # directed runs miss, so they are left out here. They still run in make test.
+  split_tests="test_top_targets test_top_recovery test_top_review test_top_random"
+  left_out="test_target1_latency_80 test_target1_latency_200 test_target2_no_timeout \
+    test_target3_flag_mismatch_and_recovery test_target3_full_skew test_random_l80 \
+    test_random_l200 test_jitter_never_sync"
 fi
 
 # -----------------------------------------------------------------------------
