@@ -300,6 +300,12 @@ The targets are measured by the tests below over ``VMT_XINGS`` crossings,
                                                          word, crossings lost per fault
    ========  ==========================================  ==================================
 
+Every target figure comes from a run of its own. No two targets share both the
+latency and the traffic: target 1 at L = 200 runs random crossings while
+target 2 runs worst-case crossings at the same latency, and target 3 adds lane
+faults, whose recoveries lose crossings that target 1 would count. The two
+target-3 runs differ in skew.
+
 4.5 Recovery at the full skew
 -----------------------------
 
@@ -515,22 +521,63 @@ test is stopped by a cycle watchdog sized from the crossings it asks for, so
 a hang ends as a failure and never as a wall-clock time-out. ``make mutants``
 runs every deliberate test bug as a job of its own, on a copy of the
 repository, against the one test case named in its row of
-``dv/mutants/mutants.tsv``.
+``dv/mutants/mutants.tsv``. Every row names a short directed case, never a
+random or target run.
+
+``make ci`` starts the longest jobs first: the target runs of both blocks,
+then the formal proofs, the coverage builds, the other tests, the mutants,
+and last lint and elaboration. Every simulation writes its wall time in seconds
+to ``sim.seconds`` beside ``sim.rc``, and the jobs without a simulator write
+``job.seconds`` in their folder. ``make ci-times`` lists them all for a build
+folder, longest first (section 10).
+
+The simulator compiles the design at the start of every run, in about one
+second of wall time. Its work cache, which would keep the compiled design
+for later runs, is not used with a random initial state, so every run
+compiles again.
 
 8 Coverage
 ==========
 
-``make coverage`` runs the unit benches and every top-level module unchanged
-under Verilator with line coverage and assertions on, the target module with
-2,000 crossings per test, and merges the results on the source lines of
-``rtl/``. No exclusion is applied. The measured figures are given below.
+``make coverage`` runs the unit benches and the top-level tests unchanged
+under Verilator with line coverage and assertions on, and merges the results
+on the source lines of ``rtl/``. Tests that read ``VMT_XINGS`` run 2,000
+crossings. The Verilator model of ``vmt_top`` is built once, and every
+top-level run starts from that build. The cases of test_top_targets,
+test_top_random, test_top_recovery and test_top_review run one per
+simulation, so that each case's points can be weighed. No line or branch
+is excluded.
+
+The runs of random or target traffic are left out of this build:
+test_target1_latency_80, test_target1_latency_200, test_target2_no_timeout,
+test_target3_flag_mismatch_and_recovery, test_target3_full_skew,
+test_random_l80, test_random_l200 and test_jitter_never_sync. They reach no
+line or branch that the directed runs miss, and they still run in
+``make test``. This was measured by one coverage run of all 43 simulations
+(the two random cases then ran as one), whose databases were merged once
+with all of them and once without the seven that held these cases. The
+block has no cover property of its own, so lines and branches are the only
+points of its database. The figures are given below.
+
+.. table:: Coverage with and without the random and target runs
+
+   ======  ===============  ===============
+   Metric  All 43 runs      Without the 7
+   ======  ===============  ===============
+   line    495 of 501       495 of 501
+   branch  647 of 652       647 of 652
+   ======  ===============  ===============
+
+The same lines and branches are covered in both, not only as many. The seven
+runs took 1,043 of the 4,770 simulation seconds of that coverage run. The
+figures of ``make coverage`` are given below.
 
 .. table:: Coverage of rtl/ (make coverage)
 
    ======  =======  ======  ========
    Metric  Covered  Points  Coverage
    ======  =======  ======  ========
-   line    494      500     98.8 %
+   line    495      501     98.8 %
    branch  647      652     99.2 %
    ======  =======  ======  ========
 
@@ -594,3 +641,71 @@ The figures below were measured by the two targets.
                             47 decisions, counters
    make gl-reset   2,008    2,000 cycles of five outputs, 6 transfers  pass
    ==============  =======  =========================================  =========
+
+10 CI job times
+===============
+
+``make ci`` runs every job of both blocks under one make, with as many job
+slots as the machine has cores. Every simulation writes its wall time to
+``sim.seconds`` beside ``sim.rc``, the mutant runs keep theirs in their
+``.outcome`` files, and the lint, elaboration, formal, model and coverage
+jobs write ``job.seconds``. ``make ci-times`` prints one line per job
+(target, job folder, seconds), longest first, for the build folder given by
+``BUILD``. The figures of a coverage job include its own runs, which draw on
+the same job slots.
+
+The times below come from two runs on the same machine, which has eight
+cores and is shared with other jobs (load average 13 to 30 during both runs).
+Run A is ``.ci/run`` on a clean clone with an empty ``HOME``, pinned to two
+cores (``taskset -c 0,1``, so ``make -j2 ci``), read with ``make ci-times``
+while it was still running: the jobs it had not finished are missing. It ran
+the repository as it was before the formal proofs were moved ahead of the
+coverage builds and before the random and target runs left coverage. Run B
+is ``make -j2 BUILD=build-ci-muon mutants``, ``coverage`` with every run
+and, with one job slot, ``lint elab formal``, not pinned. Its coverage job
+reused a top build of an earlier run, whose C++ compile had taken 1,883 s.
+The other jobs of run B that run A had finished are not listed.
+
+.. table:: CI job times (make ci-times)
+
+   ==============  ============================================================  ===  =======
+   Target          Job                                                           Run  Seconds
+   ==============  ============================================================  ===  =======
+   formal          formal                                                        B       2662
+   coverage        coverage                                                      B       2411
+   test-top        top/test_top_targets/test_target2_no_timeout                  A       1756
+   test-top        top/test_top_targets/test_target3_flag_mismatch_and_recovery  A       1460
+   test-top        top/test_top_targets/test_target1_latency_200                 A       1200
+   test-top        top/test_top_targets/test_target3_full_skew                   A       1171
+   test-top        top/test_top_targets/test_target1_latency_80                  A       1154
+   cal-test        cal/top/test_cal_targets/test_targets_l64                     A        910
+   cal-test        cal/top/test_cal_targets/test_targets_l200                    A        597
+   cal-test        cal/top/test_cal_recovery/test_target_recovery                A        555
+   test-model      model                                                         A        325
+   test-top        top/test_top_reset                                            A        272
+   test-top        top/test_top_corners                                          A        252
+   lint            lint                                                          B        217
+   test-top        top/test_top_regs                                             A        152
+   test-top        top/test_top_recovery/test_flip0_lead_lane                    A        121
+   test-top        top/test_top_random                                           A        113
+   mutants         mutants/M22                                                   B        112
+   test-top        top/test_top_recovery/test_drop_lag_lane                      A        107
+   mutants         mutants/M14                                                   B        104
+   test-top        top/test_top_recovery/test_flip1_lag_lane                     A        100
+   test-top        top/test_top_recovery/test_dup_lead_lane                      A         97
+   test-top        top/test_top_recovery/test_flip1_lead_lane                    A         96
+   test-top        top/test_top_recovery/test_dup_lag_lane                       A         95
+   mutants         mutants/M27                                                   B         95
+   test-top        top/test_top_recovery/test_flip0_lag_lane                     A         92
+   test-top        top/test_top_recovery/test_drop_lead_lane                     A         91
+   mutants         mutants/M05                                                   B         65
+   elab            elab                                                          B          6
+   mutants         26 shorter jobs, together                                     B        693
+   test-top        4 shorter jobs, together                                      A        116
+   cal-test        7 shorter jobs, together                                      A         77
+   test-unit       4 shorter jobs, together                                      A         72
+   ==============  ============================================================  ===  =======
+
+The five target runs of the processor, the formal proofs and the coverage
+build are the longest jobs, and each of them is longer than all mutants
+together.
