@@ -27,7 +27,7 @@ job_end     = @echo $$(( $$(date +%s) - $$(cat $(1)/job.start) )) > $(1)/job.sec
 all: ci
 
 # The longest jobs come first, so that make -j starts them early: the long
-# cases of both blocks, the formal proofs, the coverage builds, the other
+# cases of every block, the formal proofs, the coverage builds, the other
 # tests, the mutants and last lint and elaboration. The file lists are made
 # before the rest, because make passes over a job whose input is still being
 # made and comes back to it only after every later job has started. The long
