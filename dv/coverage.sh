@@ -20,7 +20,11 @@ build=${BUILD:-build}
 split_tests=""
 left_out=""
 
-# block: muon processor by default, BLOCK=cal for the calorimeter trigger
+# block: muon processor by default, BLOCK=cal for the calorimeter trigger and
+# BLOCK=pix for the pixel readout
+rtl_dir=$root/rtl/
+checkers=""
+opt_args=()
 if [[ ${BLOCK:-muon} == cal ]]; then
   out=$build/cal/coverage
   tb_path=$root/dv/cal/model:$root/dv/cal/tb
@@ -28,7 +32,10 @@ if [[ ${BLOCK:-muon} == cal ]]; then
   test_dir=$root/dv/cal/tb
   test_glob='test_cal_*.py'
   known=$root/dv/cal/known_issues.txt
-  units=$(cd "$root/dv/cal/unit" 2>/dev/null && ls)
+  unit_dir=$root/dv/cal/unit
+  unit_prefix=vmt_cal_
+  units=$(cd "$unit_dir" 2>/dev/null && ls)
+  checkers="$root/dv/checkers/vmt_cal_*.sv"
   # The top's input logic becomes one C++ function of about 18,000 lines,
   # which takes the compiler a quarter of an hour unless it is split.
   split_args=" --output-split-cfuncs 2000"
@@ -44,6 +51,40 @@ if [[ ${BLOCK:-muon} == cal ]]; then
   # out. They still run in make cal-test.
   split_tests="test_cal_targets test_cal_recovery test_cal_random test_cal_depth"
   left_out="test_targets_l64 test_targets_l200 test_target_recovery test_random_l200 test_depth"
+elif [[ ${BLOCK:-muon} == pix ]]; then
+  out=$build/pix/coverage
+  tb_path=$root/dv/pix/model:$root/dv/pix/tb
+  top=vmt_pix_top
+  test_dir=$root/dv/pix/tb
+  test_glob='test_pix_*.py'
+  known=$root/dv/pix/known_issues.txt
+  unit_dir=$root/dv/pix/unit
+  unit_prefix=vmt_pix_
+  units=$(cd "$unit_dir" 2>/dev/null && ls)
+  checkers="$root/dv/checkers/vmt_pix_*.sv"
+  # the shared reset synchronizer and RAM wrapper are counted with the processor
+  rtl_dir=$root/rtl/pix/
+  # The logic of every region and of its bound checker is written out once
+  # for each of the 1,024 instances, which inlined into the cores comes to
+  # some 300 MB of C++ and hours of compiling. The regions stay modules, the
+  # region checker stays out of this build, and the C++ is compiled without
+  # optimization, which the short runs do not notice. The region checker's
+  # assertions run in every simulation of make pix-test and in the core
+  # bench here.
+  split_args=" -fno-inline"
+  opt_args=(OPT_FAST=-O0 OPT_SLOW=-O0)
+  # The counter assertions of the register file checker take $past inside a
+  # generate loop, which Verilator 5.052 evaluates wrongly, so that checker
+  # stays out of this build too. It runs in every simulation of make pix-test.
+  skip_sources=$'dv/checkers/vmt_pix_region_chk.sv\ndv/checkers/vmt_pix_regs_chk.sv'
+  start_state=2
+  export COMPILE_ARGS=--coverage-user
+  # The four target runs reach no line, branch or cover point that the other
+  # runs miss, so coverage leaves them out. They still run in make pix-test.
+  # The review and mode modules run case by case, so that their long cases
+  # share the job slots with the rest.
+  split_tests="test_pix_targets test_pix_review test_pix_modes"
+  left_out=${PIX_LEFT_OUT-test_target_l16 test_target_l500 test_target_loss_l500 test_target_backlog}
 else
   out=$build/coverage
   tb_path=$root/dv/model:$root/dv/tb:$root/dv/unit
@@ -92,7 +133,7 @@ cocotb_verilator() {
 
   mkdir -p "$1"
   local begin=$SECONDS
-  PYTHONPATH=$5 make -s "${keep_build[@]}" "${build_args[@]}" -C "$1" -f "$sim_makefile" "$6" \
+  PYTHONPATH=$5 make -s "${keep_build[@]}" "${build_args[@]}" "${opt_args[@]}" -C "$1" -f "$sim_makefile" "$6" \
     SIM=verilator TOPLEVEL_LANG=verilog SIM_BUILD="$out/obj/$3" \
     COCOTB_TOPLEVEL="$3" COCOTB_TEST_MODULES="$4" COCOTB_RANDOM_SEED="$seed" \
     COCOTB_HDL_TIMEUNIT=1ns COCOTB_HDL_TIMEPRECISION=1ps \
@@ -111,6 +152,10 @@ cocotb_verilator() {
 
 rm -rf "$out/obj" "$out/unit" "$out/top" "$out/annotated"
 mkdir -p "$out/obj"
+if [[ -n ${skip_sources:-} ]]; then
+  grep -v -x -F "$skip_sources" "$top_list" > "$out/top.f"
+  top_list=$out/top.f
+fi
 start=$(date +%s)
 
 # -----------------------------------------------------------------------------
@@ -128,12 +173,12 @@ else
   unit_results=""
   for unit in $units; do
     # A bench's parameter overrides go to Verilator apart from its sources.
-    list=$root/dv/cal/unit/$unit/files.f
+    list=$unit_dir/$unit/files.f
     mkdir -p "$out/unit/$unit"
     grep -v '^-G' "$list" > "$out/unit/$unit/files.f"
     COMPILE_ARGS="$COMPILE_ARGS $(grep '^-G' "$list" | tr '\n' ' ')" \
-      cocotb_verilator "$out/unit/$unit" "$out/unit/$unit/files.f" "vmt_cal_$unit" "test_$unit" \
-      "$root/dv/cal/unit/$unit:$tb_path" sim &
+      cocotb_verilator "$out/unit/$unit" "$out/unit/$unit/files.f" "$unit_prefix$unit" "test_$unit" \
+      "$unit_dir/$unit:$tb_path" sim &
     unit_results="$unit_results unit/$unit/results.xml"
   done
 fi
@@ -174,7 +219,7 @@ cd "$out"
 sed -e "s/\x01page\x02[^\x01']*//" -e "s/\x01h\x02[^\x01']*//" \
   unit/*/coverage.dat $(printf '%s/coverage.dat ' "${runs[@]}") > points.dat
 verilator_coverage --write merged.dat points.dat
-grep -a -e '^#' -e "f.$root/rtl/" merged.dat > rtl.dat
+grep -a -e '^#' -e "f.$rtl_dir" merged.dat > rtl.dat
 verilator_coverage --annotate annotated --annotate-all --annotate-min 1 rtl.dat > annotated.log
 verilator_coverage --write-info rtl.info rtl.dat
 verilator_coverage --report summary rtl.dat | tee summary.txt
@@ -203,7 +248,7 @@ awk -F"[\001\002']" '/^C/ {
 # its count from the database and the runs that hit it. A point the database
 # lacks counts as missed.
 covers_status=0
-if [[ $top == vmt_cal_top ]]; then
+if [[ -n $checkers ]]; then
   awk -F"[\001\002']" '/^C/ {
       delete key
       for (i = 3; i < NF; i += 2) key[$i] = $(i + 1)
@@ -227,7 +272,7 @@ if [[ $top == vmt_cal_top ]]; then
         file = FILENAME; sub(".*/", "", file); print file, label
       } else print FILENAME, "unlabelled"
     }
-    NF { previous = $0 }' "$root"/dv/checkers/vmt_cal_*.sv | sort -u > expected.txt
+    NF { previous = $0 }' $checkers | sort -u > expected.txt
   awk 'NR == FNR { hits[$1 " " $2] = $3; runs[$1 " " $2] = $4; next }
     { point = $1 " " $2; count = point in hits ? hits[point] : 0
       printf "%-20s %-30s %9d  %s\n", $1, $2, count, point in runs ? runs[point] : "-"
@@ -245,6 +290,6 @@ python3 "$root/dv/check_results.py" --known "$known" \
   $unit_results $(printf '%s/results.xml ' "${runs[@]}")
 tests_status=$?
 awk -v floor="${COVERAGE_MIN:-90}" '/^ *(line|branch) *:/ { if ($3 + 0 < floor) low = 1 }
-  END { exit low }' summary.txt || { echo "coverage: below ${COVERAGE_MIN:-90}% of rtl/ lines or branches"; exit 1; }
+  END { exit low }' summary.txt || { echo "coverage: below ${COVERAGE_MIN:-90}% of ${rtl_dir#$root/} lines or branches"; exit 1; }
 (( covers_status == 0 )) || { echo "coverage: cover points missed"; exit 1; }
 exit $tests_status
