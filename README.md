@@ -453,6 +453,9 @@ specification.
 | Tag pointers at 4 and 8 tags: no tag reused while held, open never ahead of allocation, release in order | proved | proved unbounded (k-induction, depth 6) | `make pix-formal` |
 | Column credit loop and FIFO at depths 2, 4 and 16: no overflow, order kept, nothing lost or duplicated | proved | proved unbounded (k-induction, depth 8) | `make pix-formal` |
 | Region slot allocation: lowest free slot, one slot of a tag, no slot lost or doubled | proved | proved unbounded (k-induction, depth 2) | `make pix-formal` |
+| Worst slack at 2,500 ps, slow corner, ideal clock, before repair, and total negative slack | not negative | −78.9 ps (core skid queue write in g_column[1]), −1,622.7 ps over 31 endpoints (known issues). Every other unit is at +22.4 ps or more | `make pix-synth` |
+| Slack at 2,500 ps, slow corner, layout estimate after repair | not negative | +58 ps | `make pix-synth` |
+| Cells, registers, area | | 1,733,583 cells, 404,054 registers, 229,041 um2 | `make pix-synth` |
 
 ### Release
 
@@ -463,7 +466,7 @@ gate-level runs and timing closure are not done, and the misses below stand.
 
 | Issue | Reason |
 |---|---|
-| `make pix-synth` misses the clock before repair | the first synthesis of the full block gave −152.8 ps worst slack and −13,278.7 ps total negative slack over 308 endpoints (1,682,213 cells, 386,437 registers, 218,385 um2), on the core's tag count update from its read pointer, the column's read queue and the fan-out of the broadcast registers to the regions, which the synthesis merges across cores. The RTL was changed on these paths afterwards (see the latest figure in the measured results) |
+| `make pix-synth` misses the clock before repair | after two rounds of RTL fixes on the failing paths (the core's tag table and read pointer, the column's work queue, the builder's column selects, the region's slot enables and the fan-out of the broadcast registers, which the synthesis merged across cores), 31 endpoints of one core's skid queue write miss by up to 78.9 ps, −1,622.7 ps in all. The path runs from the grant register through the OR of 16 grants to the write enables of the queue. Registering the push and one-hot entry enables is the next fix. The first synthesis had missed by 152.8 ps over 308 endpoints |
 | The block's share of CI exceeds 30 minutes on two cores | the simulator runs the full matrix at 149 to 161 cycles per processor second with the testbench attached, so the three 20,000-crossing target cases alone take about 75 minutes of one core, and the whole of `make pix-ci` about two hours |
 | The HIT_LOST check of the loss target had nothing to check | no lost hit of that run fell in a triggered crossing. The flag is checked in test_pix_dense (72 events with HIT_LOST) and test_pix_review (PR-4) |
 | Where a full region loses a hit while triggered records wait, the events are checked against two predictions | a triggered slot is freed when the column reader takes its record, which the ports do not show, so the model gives one event for a slot freed at acceptance and one for a slot held until the trailer, and the testbench accepts either (41 of 87 events of test_pix_dense). An event that neither predicts fails |
