@@ -422,7 +422,8 @@ the column credit loop and FIFO and the region slot allocation, and the
 equivalence proofs of surviving test bugs), `pix-mutants` (the deliberate
 test bugs of dv/pix/mutants/, each on a copy of the RTL against the one case
 named in its row). `make pix-synth` synthesizes the block at the slow corner
-outside CI. Coverage of the block is not yet part of CI (known issues).
+outside CI. `make pix-coverage` measures line, branch and cover-point
+coverage under Verilator, but is not yet part of CI (known issues).
 
 The simulator runs the full matrix at 149 to 161 cycles per processor second
 with the testbench attached (`make pix-test`, test_pix_targets), so each
@@ -453,6 +454,7 @@ specification.
 | Tag pointers at 4 and 8 tags: no tag reused while held, open never ahead of allocation, release in order | proved | proved unbounded (k-induction, depth 6) | `make pix-formal` |
 | Column credit loop and FIFO at depths 2, 4 and 16: no overflow, order kept, nothing lost or duplicated | proved | proved unbounded (k-induction, depth 8) | `make pix-formal` |
 | Region slot allocation: lowest free slot, one slot of a tag, no slot lost or doubled | proved | proved unbounded (k-induction, depth 2) | `make pix-formal` |
+| Mutants of 30 (deliberate test bugs, P21 replaced by P31 after its line was gone) | 30, at most two waived | 28 killed (P15 and P26 by the cycle watchdog), 2 proved equivalent (P28, P30) | `make pix-mutants`, `make pix-formal` |
 | Worst slack at 2,500 ps, slow corner, ideal clock, before repair, and total negative slack | not negative | −78.9 ps (core skid queue write in g_column[1]), −1,622.7 ps over 31 endpoints (known issues). Every other unit is at +22.4 ps or more | `make pix-synth` |
 | Slack at 2,500 ps, slow corner, layout estimate after repair | not negative | +58 ps | `make pix-synth` |
 | Cells, registers, area | | 1,733,583 cells, 404,054 registers, 229,041 um2 | `make pix-synth` |
@@ -472,5 +474,5 @@ gate-level runs and timing closure are not done, and the misses below stand.
 | Where a full region loses a hit while triggered records wait, the events are checked against two predictions | a triggered slot is freed when the column reader takes its record, which the ports do not show, so the model gives one event for a slot freed at acceptance and one for a slot held until the trailer, and the testbench accepts either (41 of 87 events of test_pix_dense). An event that neither predicts fails |
 | Wrap-around of the tick, BCID and L1ID is not reached at the top level | the runs are shorter than 512, 4,096 and 65,536 crossings with a trigger each |
 | Counter saturation is tested only in the counter bench, and irq is compared only after the model settles | the 32-bit counters cannot saturate in a simulation, so dv/pix/unit/regs_counter runs the counter at 10 bits |
-| Line, branch and cover-point coverage of rtl/pix is not measured | the Verilator build of the full matrix with coverage did not finish in time to be checked, so `pix-coverage` is not part of `make pix-ci` |
+| Coverage of rtl/pix is not part of CI | `make pix-coverage` (the same testbenches under Verilator, regions kept as modules, the region and register checkers left out of that build, the target runs left out) gave 100 % of lines (273 of 273), 99.7 % of branches (353 of 354) and 27 of 27 cover points, but on the RTL before the last timing fixes, and it has not been run again on the final RTL, so it stays out of `make pix-ci` |
 | The block is not laid out | layout, the gate-level runs and the release checks of the other two blocks are still to be done for this block |
