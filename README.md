@@ -434,7 +434,9 @@ core.
 
 Every figure below was measured by the make target named beside it, with the
 model checking every event bit for bit. The targets are those of the block's
-specification.
+specification. The three 20,000-crossing target figures were measured on the
+RTL before the last timing fixes of the core, region, column and builder, and
+`make ci` runs them again. Every other pixel test passes on the final RTL.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
