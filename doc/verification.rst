@@ -671,6 +671,7 @@ The other jobs of run B that run A had finished are not listed.
    ==============  ============================================================  ===  =======
    Target          Job                                                           Run  Seconds
    ==============  ============================================================  ===  =======
+   cal-coverage    cal/coverage                                                  A       2925
    formal          formal                                                        B       2662
    coverage        coverage                                                      B       2411
    test-top        top/test_top_targets/test_target2_no_timeout                  A       1756
@@ -698,14 +699,16 @@ The other jobs of run B that run A had finished are not listed.
    mutants         mutants/M27                                                   B         95
    test-top        top/test_top_recovery/test_flip0_lag_lane                     A         92
    test-top        top/test_top_recovery/test_drop_lead_lane                     A         91
+   test-top        top/test_top_review/test_dr6_faults_around_marker_max_skew    A         70
    mutants         mutants/M05                                                   B         65
+   cal-test-model  cal/model                                                     A          8
    elab            elab                                                          B          6
    mutants         26 shorter jobs, together                                     B        693
-   test-top        4 shorter jobs, together                                      A        116
-   cal-test        7 shorter jobs, together                                      A         77
+   test-top        22 shorter jobs, together                                     A        609
+   cal-test        8 shorter jobs, together                                      A         81
    test-unit       4 shorter jobs, together                                      A         72
    ==============  ============================================================  ===  =======
 
-The five target runs of the processor, the formal proofs and the coverage
-build are the longest jobs, and each of them is longer than all mutants
-together.
+The coverage builds of both blocks, the formal proofs and the five target
+runs of the processor are the longest jobs, and each of them is longer than
+all mutants of the processor together.
