@@ -79,12 +79,13 @@ elif [[ ${BLOCK:-muon} == pix ]]; then
   skip_sources=$'dv/checkers/vmt_pix_region_chk.sv\ndv/checkers/vmt_pix_regs_chk.sv'
   start_state=2
   export COMPILE_ARGS=--coverage-user
-  # The four target runs reach no line, branch or cover point that the other
-  # runs miss, so coverage leaves them out. They still run in make pix-test.
-  # The review and mode modules run case by case, so that their long cases
-  # share the job slots with the rest.
-  split_tests="test_pix_targets test_pix_review test_pix_modes"
-  left_out=${PIX_LEFT_OUT-test_target_l16 test_target_l500 test_target_loss_l500 test_target_backlog}
+  # The four target runs and the four longest directed cases reach no line,
+  # branch or cover point that the other runs miss, so coverage leaves them
+  # out. They still run in make pix-test. PIX_LEFT_OUT= runs them all.
+  split_tests="test_pix_targets test_pix_review test_pix_modes test_pix_strobe"
+  left_out=${PIX_LEFT_OUT-test_target_l16 test_target_l500 test_target_loss_l500 \
+    test_target_backlog test_pr4_triggers_after_reset test_pr5_two_cores_one_column \
+    test_mask_window test_strobe_early_and_late}
 else
   out=$build/coverage
   tb_path=$root/dv/model:$root/dv/tb:$root/dv/unit
