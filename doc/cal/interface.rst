@@ -210,7 +210,9 @@ of section 4.4 discards it. LANE_ERR records which lanes failed.
 
 A pop in error pops every non-empty enabled lane except those whose head word
 carries flag1 = 1 while i equals RESTART_ID − 1 or RESTART_ID (modulo 128).
-Such a head word may be the marker that recovery needs, so it is kept.
+Such a head word may be the marker that recovery needs, so it is kept. The
+restart pop of section 4.3 is no such pop: when it is in error, it pops every
+non-empty enabled lane and keeps no marker.
 
 4.3 Hunting, recovery and restart
 ---------------------------------
@@ -238,6 +240,12 @@ hunting.
 
 The first start after reset, after ENABLE is set, and after leaving injection
 uses the same procedure, with the FIFOs empty when hunting begins.
+
+A restart pop in error starts hunting again from the next cycle, and the
+restart then waits for the markers that the front end sends 128 crossings
+later. This bounds a recovery whose restart pop fails as well, for example
+because a lane that holds 8 words overflows while every head is a marker and
+the pop waits for its ten-cycle spacing.
 
 With a single fault and identifiers that follow the front end's counter,
 recovery loses at most 128 crossings at the skew of section 2.1.
