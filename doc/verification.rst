@@ -512,7 +512,12 @@ bound checker, and ``dv/tb``, ``dv/model`` and ``dv/unit`` on the Python path.
 The model's own tests run with pytest in ``dv/model``. A failed cocotb test
 leaves the simulator's exit status at zero, while a failing concurrent
 assertion makes it non-zero without failing the cocotb test, so
-``dv/check_results.py`` reads both the results file and the exit status. The
+``dv/check_results.py`` reads both the results file and the exit status. It
+counts a failed case as a known issue only when ``dv/known_issues.txt`` lists
+the case with a pattern that matches its whole failure message, and a
+non-zero exit status always fails. The fault tests of test_top_recovery
+therefore report a loss above 128 crossings in a failure of its own, raised
+only after every other check of the test has passed. The
 target runs take ``VMT_XINGS`` crossings, 20,000 by default.
 
 The cases of test_top_targets, test_top_recovery and test_top_review run as

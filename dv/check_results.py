@@ -12,15 +12,31 @@ from pathlib import Path
 
 
 def load_known(path):
+    """Known failures by test name, as (message pattern, reason)."""
     known = {}
     if path and Path(path).exists():
-        for line in Path(path).read_text().splitlines():
+        for number, line in enumerate(Path(path).read_text().splitlines(), 1):
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
-            name, _, reason = line.partition(" ")
-            known[name] = reason.strip()
+            fields = re.fullmatch(r"(\S+) /([^/]+)/ (\S.*)", line)
+            if not fields:
+                sys.exit(f"{path}:{number}: not <module>.<test> /<message pattern>/ <reason>")
+            try:
+                pattern = re.compile(fields[2])
+            except re.error as error:
+                sys.exit(f"{path}:{number}: bad message pattern: {error}")
+            known[fields[1]] = (pattern, fields[3])
     return known
+
+
+def known_failure(known, case):
+    """The listed entry of a failed case whose whole failure message matches it."""
+    failure = case.find("failure")
+    entry = known.get(f"{case.get('classname')}.{case.get('name')}")
+    if failure is None or case.find("error") is not None or entry is None:
+        return None
+    return entry if entry[0].fullmatch(failure.get("message", "")) else None
 
 
 # make target of each kind of job, by the job's folder under the build folder
@@ -85,10 +101,7 @@ def main():
             errors = [l for l in log.read_text().splitlines() if l.startswith("ERROR")] if log.exists() else []
             for line in errors[:5]:
                 print(f"  {line}")
-            if name in known:
-                known_failed.append(name)
-            else:
-                failed.append(f"{name} (exit {code})")
+            failed.append(f"{name} (exit {code})")
         try:
             cases = list(ET.parse(path).getroot().iter("testcase"))
         except ET.ParseError:
@@ -98,17 +111,18 @@ def main():
         for case in cases:
             name = f"{case.get('classname')}.{case.get('name')}"
             bad = case.find("failure") is not None or case.find("error") is not None
+            entry = known_failure(known, case) if bad else None
             if not bad:
                 passed += 1
-            elif name in known or case.get("name") in known:
-                known_failed.append(name)
+            elif entry:
+                known_failed.append((name, entry[1]))
             else:
                 failed.append(name)
 
     for name in failed:
         print(f"FAIL {name}")
-    for name in known_failed:
-        print(f"KNOWN {name}: {known.get(name, '')}")
+    for name, reason in known_failed:
+        print(f"KNOWN {name}: {reason}")
     for result in missing:
         print(f"NO TESTS RAN {result}")
     if known_failed:
