@@ -288,7 +288,8 @@ crossings are popped every ten cycles from input spy rows 0, 1, ..., 15, 0,
 - Let h be the first cycle in which alignment is hunting (a first start or a
   recovery) and the active bank has OPMODE = inject. The FIFOs are emptied,
   the counter loads RESTART_ID, and the first injected pop is in cycle h + 10,
-  or ten cycles after the previous pop if that is later.
+  or ten cycles after the previous pop if that is later. The first injected
+  pop is crossing RESTART_ID.
 - An injected pop in cycle t whose bank has an OPMODE other than inject is
   still injected. Hunting for a first start begins in cycle t + 1.
 

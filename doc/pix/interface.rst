@@ -109,7 +109,9 @@ The output is a valid/ready stream of 64-bit words. Once ``out_valid`` is
 high it stays high, with ``out_data`` and ``out_last`` unchanged, until the
 word is taken or a reset cuts the event short. The words of one event are sent one after the other, and
 ``out_valid`` can be low between two words of an event while its records are
-on their way from the matrix. Nothing is dropped at the output. While
+on their way from the matrix. Nothing is dropped at the output. With
+``out_ready`` high, every event starts and ends within the bounds of section
+7.2. While
 ``out_ready`` is low the events wait in the block, which refuses triggers once
 32 events are held (section 6.2).
 
@@ -398,8 +400,33 @@ ascending (section 1.2). Hit words pair records in this order without regard
 to columns, so one word can hold the last record of one column and the first
 of the next column that has records.
 
-7.2 Output rate
----------------
+7.2 Latency and output rate
+---------------------------
+
+An event can be built once its trigger is accepted, because the hits of the
+triggered crossing are final and held in their slots by then (section 5.2).
+The trigger latency L therefore adds nothing after the trigger, and counted
+from the strobe of the triggered crossing it adds 10·L cycles when the strobes
+are ten cycles apart. With ``out_ready`` held high, the header and the
+trailer of an event of n records leave by the bounds in the following table,
+where s is the cycle of the strobe that accepted the trigger and t the cycle
+in which the trailer of the event before it was taken. Each leaves by the
+later of its two bounds.
+
+.. table:: Event latency with out_ready high
+
+   =======  ===============  =========================
+   Word     From the strobe  From the previous trailer
+   =======  ===============  =========================
+   header   s + 15           t + 1
+   trailer  s + 20 + n       t + 2 + n
+   =======  ===============  =========================
+
+When no older event waits, the header thus leaves at most 15 cycles after the
+strobe, and each record adds at most one cycle to the trailer. An older event
+that is still waiting holds the header until the cycle after its trailer, and
+every such event adds at most n + 2 cycles, n being its own count. An event
+that has not started by these bounds is stuck.
 
 When the records of waiting events are in the column FIFOs and ``out_ready``
 is high, one word leaves per cycle, with no idle cycle between columns or

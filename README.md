@@ -474,6 +474,7 @@ gate-level runs and timing closure are not done, and the misses below stand.
 | The block's share of CI exceeds 30 minutes on two cores | the simulator runs the full matrix at 149 to 161 cycles per processor second with the testbench attached, so the three 20,000-crossing target cases alone take about 75 minutes of one core, and the whole of `make pix-ci` about two hours |
 | The HIT_LOST check of the loss target had nothing to check | no lost hit of that run fell in a triggered crossing. The flag is checked in test_pix_dense (72 events with HIT_LOST) and test_pix_review (PR-4) |
 | Where a full region loses a hit while triggered records wait, the events are checked against two predictions | a triggered slot is freed when the column reader takes its record, which the ports do not show, so the model gives one event for a slot freed at acceptance and one for a slot held until the trailer, and the testbench accepts either (41 of 87 events of test_pix_dense). An event that neither predicts fails |
+| The event latency bounds of section 7.2 of the pixel datasheet are not checked by any test | they were derived from the RTL, and a directed simulation outside the test suite at L = 16 and 40 met them without exceeding any. No make target measures them |
 | Wrap-around of the tick, BCID and L1ID is not reached at the top level | the runs are shorter than 512, 4,096 and 65,536 crossings with a trigger each |
 | Counter saturation is tested only in the counter bench, and irq is compared only after the model settles | the 32-bit counters cannot saturate in a simulation, so dv/pix/unit/regs_counter runs the counter at 10 bits |
 | Coverage of rtl/pix is not part of CI | `make pix-coverage` (the same testbenches under Verilator, regions kept as modules, the region and register checkers left out of that build, the target runs left out) gave 100 % of lines (273 of 273), 99.7 % of branches (353 of 354) and 27 of 27 cover points, but on the RTL before the last timing fixes, and it has not been run again on the final RTL, so it stays out of `make pix-ci` |
