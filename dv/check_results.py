@@ -43,6 +43,9 @@ def known_failure(known, case):
 JOB_TARGETS = (("cal/coverage/", "cal-coverage"), ("cal/mutants/", "cal-mutants"),
                ("cal/lint/", "cal-lint"), ("cal/elab/", "cal-elab"), ("cal/formal/", "cal-formal"),
                ("cal/model/", "cal-test-model"), ("cal/", "cal-test"),
+               ("pix/coverage/", "pix-coverage"), ("pix/mutants/", "pix-mutants"),
+               ("pix/lint/", "pix-lint"), ("pix/elab/", "pix-elab"), ("pix/formal/", "pix-formal"),
+               ("pix/model/", "pix-test-model"), ("pix/", "pix-test"),
                ("coverage/", "coverage"), ("mutants/", "mutants"), ("model/", "test-model"),
                ("top/", "test-top"), ("unit/", "test-unit"))
 
