@@ -251,8 +251,10 @@ to word. A flag error inside a latency-decrease gap has no word of its own.
 
 CTRL.ENABLE set starts the first-start procedure of section 4.3. ENABLE clear
 stops reading after the next pop, and the crossings in flight finish on time.
-While ENABLE is clear the lane FIFOs are held empty and incoming words are
-dropped.
+That next pop is still taken from the links, or from the spy in injection
+mode, with its usual sync check. From the cycle after it, or from the cycle
+after the clear takes effect while hunting or in the restart wait, the lane
+FIFOs are held empty and incoming words are dropped.
 
 In injection mode the links are ignored and their FIFOs held empty. Crossings
 are popped every ten cycles from the local counter, and crossing i takes its
@@ -261,11 +263,11 @@ the pop. When a pop t from the links finds OPMODE = inject in the active bank,
 pop t still comes from the links and pop t + 10 is the first injected pop, so
 identifiers and cadence continue without a gap. When the block is idle or
 hunting with ENABLE set and OPMODE = inject, the counter loads RESTART_ID, and
-the first injected pop follows 10 cycles later with RESYNC. When an injected
-pop finds OPMODE other than inject, that pop is still injected, and the
-first-start procedure follows. Injected crossings are never in sync error. An
-error at a pop that leads to idle or injection is reported with SYNC but
-starts no recovery.
+the first injected pop, crossing RESTART_ID, follows 10 cycles later with
+RESYNC. When an injected pop finds OPMODE other than inject, that pop is still
+injected, and the first-start procedure follows. Injected crossings are never
+in sync error. An error at a pop that leads to idle or injection is reported
+with SYNC but starts no recovery.
 
 5 Identification
 ================
@@ -338,15 +340,24 @@ Requests on one lane leave in dispatch order.
 6.3 Queue, slots and BUSY
 -------------------------
 
-The dispatcher queue holds 16 crossing lists. A crossing whose list arrives
-while 16 are queued is rejected with BUSY. Lists are taken strictly in
-crossing order. A crossing of n candidates starts only when the gatherer has n
-free slots (of 24) and every request FIFO (16 deep) has room for n requests.
-Its candidates then enter slots at one per cycle. Its requests leave only
-after its last candidate holds a slot. After the last candidate the count
-word (n dispatched) goes to the decision builder. Crossings with no
-candidates, OVERFLOW, SYNC or BUSY send their count word with n = 0 without
-waiting for the dispatcher.
+The dispatcher queue holds 16 crossing lists. The list of a crossing popped in
+cycle t arrives in cycle t + 17, and the crossing is rejected with BUSY when
+16 lists are queued at the start of that cycle. A list leaves the queue when
+its crossing starts or is dropped (section 6.4), so the list being dispatched
+does not count. Lists are taken strictly in crossing order. A crossing of n
+candidates starts only when the gatherer has n free slots (of 24) and every
+request FIFO (16 deep) has room for n requests. Its candidates then enter
+slots at one per cycle. Its requests leave only after its last candidate holds
+a slot. After the last candidate the count word (n dispatched) goes to the
+decision builder. Crossings with no candidates, OVERFLOW, SYNC or BUSY send
+their count word with n = 0 without waiting for the dispatcher.
+
+Behind its FIFO a request lane has a staging register and the output register
+that presents a request. Only the FIFO counts for room, so a lane that is
+never ready holds 18 requests. With every request lane held from the start of
+a burst of one candidate per crossing, crossings 1 to 18 of the burst start,
+19 to 34 are queued and 35 is the first with BUSY, as long as none of them
+has closed.
 
 6.4 Closed crossings
 --------------------
@@ -390,7 +401,10 @@ X. X is open when e < d\ :sub:`X`, the deadline of X (section 9.1).
 * Halves that disagree: MISMATCH in the word of the low half's crossing if it
   is open in cycle e, otherwise LATE.
 * MISSING is set in the word of X when X times out and at least one of its
-  dispatched sectors had no matching reply with e < d\ :sub:`X`.
+  dispatched sectors had no matching reply with e < d\ :sub:`X`. A sector
+  counts when its candidate has entered a gatherer slot by cycle
+  d\ :sub:`X`, whether or not its request was presented. A crossing still
+  queued at its deadline therefore has no MISSING.
 
 8 Tracking
 ==========
@@ -480,6 +494,13 @@ abort for its identifier is broadcast. By cycle d + 2 the dispatcher, the
 gatherer, the engines and the pT table hold nothing of that crossing, except a
 request already presented (section 2.2).
 
+With a free engine and no older slot or result waiting, a candidate whose last
+reply has cycle e is loaded into an engine in cycle e + 3, and its result is
+taken 2·k + 7 or 2·k + 8 cycles after the load, by the cycle parity of the
+load, where k (1 to 16) is the number of hit pads in its M3 reply. Such a
+candidate is in time for its crossing when e ≤ d − 2·k − 12, and never when
+e ≥ d − 2·k − 10.
+
 9.2 Decision word
 -----------------
 
@@ -536,7 +557,12 @@ with PSLVERR, and such an access has no effect.
    ======  ===========  ======  ===========================================
 
 COMMIT and LUT_SWAP read as zero. Their pending state is in STATUS. IDLE is
-set when ENABLE is clear, reading has stopped and no crossing is in flight.
+set when ENABLE is clear, reading has stopped, no crossing is in flight and no
+request is queued or presented on a request lane, in that cycle and in the
+cycle before. LAST_ID is the identifier of the last crossing given a word,
+from the cycle after its pop. READING is also set while injecting, including
+the wait before the first injected pop, and HUNTING is set while hunting and
+in the restart wait.
 
 10.2 Shadow registers
 ---------------------
@@ -579,7 +605,9 @@ Counters are 32 bits, saturate at all ones and clear on any write.
    ======  ==============  ================================================
 
 After an error pop in cycle t\ :sub:`e` that starts a recovery, CNT_LOST adds
-one in every cycle t\ :sub:`e` + 10·k (k ≥ 1) before the restart pop. Every
+one in every cycle t\ :sub:`e` + 10·k (k ≥ 1) before the restart pop. When
+ENABLE is cleared during a recovery, only the cycles t\ :sub:`e` + 10·k up to
+and including the cycle in which the clear takes effect add one. Every
 discarded crossing also adds one. CNT_RECOVERY adds one for every error pop
 that starts hunting, and none for an error pop that leads to idle or
 injection.
@@ -634,20 +662,28 @@ of the standby bank at 0x4000 + 4·a, entry 4a in bits 7:0. It is write-only.
    spy window access while the datapath uses that spy RAM      none
    ==========================================================  ============
 
-Every access completes without wait states, except a spy window access with
-all four strobes set, which inserts at least two. The release of ``rst_n`` is
-synchronized, so when ``rst_n`` is first high in cycle r no access completes
-before cycle r + 3. An access set up in cycle r takes two wait states, one set
-up in cycle r + 1 takes one, and later ones take none.
+The rows that depend on the state of the block are judged on that state in
+the setup cycle, as sections 10.1 and 11 define it. Section 12.3 gives the
+setup cycles in which a spy RAM is in use.
+
+Every access completes without wait states, except a spy window read, or a
+spy window write with all four strobes set, which inserts at least two. The
+release of ``rst_n`` is synchronized, so when ``rst_n`` is first high in cycle
+r no access completes before cycle r + 3. An access set up in cycle r takes
+two wait states, one set up in cycle r + 1 takes one, and later ones take
+none.
 
 10.7 Register side effects
 --------------------------
 
 A write to a static table or the pT table in access cycle a takes effect in
-cycle a + 1. A counter adds events one cycle late, and a write clears it, the
-clear winning over events in the same cycle. CAP and LATENCY are range-checked
-on all 32 bits of the write. MODE checks bits 5:4 only. A freeze by
-FREEZE_MASK sets CTRL.FREEZE, so software writes FREEZE = 0 to restart
+cycle a + 1. A counter adds a word and its flags in cycle t + L + 1 of a word
+that leaves in cycle t + L, a CNT_LOST or CNT_RECOVERY event of cycle p
+(section 10.3) in cycle p + 2, and a LATE reply of cycle e in cycle e + 3. A
+write in access cycle a clears the events added up to cycle a, and those added
+from cycle a + 1 on are counted. CAP and LATENCY are range-checked on all 32
+bits of the write. MODE checks bits 5:4 only. A freeze by FREEZE_MASK sets
+CTRL.FREEZE in every operating mode, so software writes FREEZE = 0 to restart
 recording and keeps the bit in every CTRL write. HALF obeys the same IDLE rule
 as the static tables. CTRL, IRQ_EN, HALF, FREEZE_MASK, ERR and the counters
 reset to zero.
@@ -655,9 +691,9 @@ reset to zero.
 11 Commit and pT swap
 =====================
 
-A crossing is in flight from its pop, if it is given a word, until its word
-leaves. Every crossing is tagged with the active register bank and the active
-pT bank at its pop.
+A crossing is in flight from its pop, if it is given a word, up to and
+including the cycle in which its word leaves. Every crossing is tagged with
+the active register bank and the active pT bank at its pop.
 
 COMMIT written in the APB access cycle a sets COMMIT_PENDING from cycle
 a + 1. It applies to the first pop in a cycle t ≥ a + 2 such that every
@@ -665,8 +701,15 @@ crossing tagged with the standby bank had its word leave in a cycle at most
 t − 2. The shadow is copied into the standby bank, which is active from that
 pop on. When reading is stopped, the commit applies in the first cycle
 c ≥ a + 1 in which no crossing of the standby bank is in flight, and the bank
-is active from cycle c + 1. COMMIT_PENDING clears when the commit applies.
-LUT_SWAP follows the same rules with the pT bank tags and LUT_SWAP_PENDING.
+is active from cycle c + 1. COMMIT_PENDING is clear from the pop that the
+commit applies to, or from cycle c + 1 when reading is stopped. LUT_SWAP
+follows the same rules with the pT bank tags and LUT_SWAP_PENDING.
+
+No commit or pT swap applies in the restart wait, from cycle c + 1 of section
+4.3 up to and including the restart pop r, although reading is stopped. One
+that is pending then applies to the first pop after r that meets the rule
+above, or, when the restart is blocked or ENABLE is cleared, by the rule for
+stopped reading once the wait has ended.
 
 A commit and the start of a recovery may meet at one pop: the commit applies
 to that pop whatever its sync result.
@@ -676,10 +719,10 @@ to that pop whatever its sync result.
 
 The input spy RAM holds 128 rows indexed by identifier: the 896 hit bits in
 bits 895:0, the identifier in bits 902:896, SYNC in bit 903, RESYNC in bit
-904, the bank tags in bits 905 and 906, and zero above. The output spy RAM
-holds 128 rows of 64 bits indexed by identifier: the decision word in bits
-31:0, the count word in bits 47:32, the number of results received in bits
-51:48 and zero above.
+904, the register bank in bit 905, the pT bank in bit 906, and zero above.
+The output spy RAM holds 128 rows of 64 bits indexed by identifier: the
+decision word in bits 31:0, the count word in bits 47:32, the number of
+results received in bits 51:48 and zero above.
 
 12.1 Recording and freeze
 -------------------------
@@ -712,8 +755,10 @@ clear copies the row into the buffer. Bit 8 selects the output spy RAM
 (buffer words 0 and 1) instead of the input spy RAM. The datapath uses the
 input spy RAM while the active bank is spy and not frozen, while it is inject,
 and while a row write or injection read is under way. It uses the output spy
-RAM while the active bank is spy or inject and not frozen, and until every
-recorded word has left. The input row of a crossing popped in cycle t is
+RAM while the active bank is spy or inject and not frozen, and until the last
+recorded word leaves. A command write to the output spy RAM set up in the
+cycle before that word leaves is still refused, and one set up in the cycle in
+which it leaves is not. The input row of a crossing popped in cycle t is
 written in cycles t + 1 to t + 4, so a command write to the input spy RAM whose
 setup cycle falls in that window is refused, even when recording was frozen in
 the meantime. Only command writes can be refused, so software freezes the spy

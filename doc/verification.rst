@@ -493,14 +493,16 @@ rules apply until the datasheet says otherwise.
                                                does not fail the next restart pop
    ENABLE cleared in access cycle a            the first pop after cycle a is the last
    input spy row of a discarded crossing       not written, tests avoid it
-   bank tag bits 905 and 906 of an input row   not compared
+   bank tag bits 905 and 906 of an input row   not compared, although the datasheet
+                                               places them (section 12)
    register read in setup cycle s              shows the state at the end of one of the
                                                cycles s − 3 to s − 1, and ``irq`` in
                                                cycle c follows ERR and IRQ_EN of one of
                                                the cycles c − 3 to c − 1
    ERR and CNT_FLAG events                     the flags of each word as it leaves
    counter written in access cycle a           events of cycles a − 1 and a may or may
-                                               not be counted
+                                               not be counted, which differs from the
+                                               datasheet's rule (section 10.7)
    ==========================================  ==============================================
 
 7 Running
