@@ -62,7 +62,7 @@ about 52 queued frames against 64.
 ========================
 
 The findings below were made while the units and the reference model were
-written. Each was shown by a worked case.
+written and tested. Each was shown by a worked case.
 
 .. table:: Findings during design
 
@@ -78,4 +78,9 @@ written. Each was shown by a worked case.
    CR-12  A lone tower in core row or column 4 is not       none      Intended. The tied halo anchor comes first in     model test test_eg_edge_anchor_uses_halo_neighbours
           reported by this region.                                    raster order, so the neighbouring region
                                                                       reports the cluster and it is not counted twice.
+   CR-13  One duplicated word of RESTART_ID − 1 on the      serious   A restart pop in error keeps no marker. It pops   test_cal_recovery.test_dup_before_marker_restart_loop,
+          latest lane at 70 cycles of skew makes every                every non-empty enabled lane, and hunting starts  align (unit)
+          restart pop fail, because the earliest lane                 again from the next cycle, so the restart waits
+          overflows while every marker is kept for the                for the next markers (interface sections 4.2
+          next restart pop. Alignment never resumes.                  and 4.3).
    =====  ================================================  ========  ================================================  ===========================================

@@ -557,7 +557,8 @@ The checks of ``vmt_cal_align_chk`` are listed in the following table.
                        markers
    pop cadence         pops only while enabled and at least ten cycles apart,
                        a pop each tenth cycle while reading, restart pop on
-                       time after the wait
+                       time after the wait, a restart pop in error pops every
+                       non-empty enabled lane and is followed by hunting
    state               counter bounds, one of idle, hunting, reading and
                        injecting in STATUS, NOT_READY and LANE_ERR for enabled
                        lanes only, NOT_READY set for each empty lane at once

@@ -220,6 +220,10 @@ module vmt_cal_align_chk
   // ==========================================================================
   // Pop cadence
   // ==========================================================================
+  logic pop_bank;
+
+  assign pop_bank = regs_align_commit_ready ? !regs_align_active_bank : regs_align_active_bank;
+
   a_pop_enabled :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) xing_pop |-> regs_align_enable);
 
@@ -243,6 +247,17 @@ module vmt_cal_align_chk
       (link_pop || (since_q != SINCE_W'(CAL_XING_CYCLES)) ||
        (regs_align_cfg[regs_align_active_bank].opmode == CAL_OP_INJECT)));
 
+  // a restart pop in error keeps no marker and hunts again
+  a_restart_error_pops_all :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (link_pop && in_wait && sync_error) |-> (fifo_pop == (regs_align_lane_en & ~fifo_empty)));
+
+  a_restart_error_hunts :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      (link_pop && in_wait && sync_error && (regs_align_cfg[pop_bank].opmode != CAL_OP_INJECT)) |=>
+      (hunting || !regs_align_enable ||
+       (regs_align_cfg[regs_align_active_bank].opmode == CAL_OP_INJECT)));
+
   a_inject_pop_clean :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       inject_pop |-> (!sync_error && (fifo_pop == '0)));
@@ -250,10 +265,6 @@ module vmt_cal_align_chk
   // ==========================================================================
   // Broadcast and events
   // ==========================================================================
-  logic pop_bank;
-
-  assign pop_bank = regs_align_commit_ready ? !regs_align_active_bank : regs_align_active_bank;
-
   a_valid_is_kept_pop :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) align_xing_valid == (xing_pop && keep));
 

@@ -227,7 +227,7 @@ module vmt_cal_align
   logic [ CAL_ID_W-1:0] xing_id;
   logic                 expect_flag0;
   logic                 expect_flag1;
-  logic                 near_restart;
+  logic                 keep_flag1;
   logic [CAL_LANES-1:0] lane_error;
   logic                 sync_error;
 
@@ -241,7 +241,10 @@ module vmt_cal_align
   assign xing_id = restart_pop ? pop_restart_id : id_q;
   assign expect_flag0 = xing_id[0];
   assign expect_flag1 = restart_pop || bank_at_id[pop_bank];
-  assign near_restart = expect_flag1 || bank_after_id[pop_bank];
+  // An error pop keeps the flag1 heads at RESTART_ID - 1 and RESTART_ID. A
+  // restart pop in error keeps none and hunts afresh, because with its markers
+  // kept a full lane could overflow again before the next restart pop.
+  assign keep_flag1 = !restart_pop && (bank_at_id[pop_bank] || bank_after_id[pop_bank]);
 
   // an empty lane is an error, so the flags of empty heads never decide
   assign sync_error = link_pop && (any_missing ||
@@ -303,7 +306,7 @@ module vmt_cal_align
             (fifo_full[lane] && lane_valid[lane] && !all_marker));
       end else begin
         fifo_pop[lane] = link_pop && !fifo_flush[lane] && !fifo_empty[lane] &&
-            !(sync_error && head_flag1[lane] && near_restart);
+            !(sync_error && head_flag1[lane] && keep_flag1);
       end
     end
   end

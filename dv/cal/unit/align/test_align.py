@@ -232,7 +232,8 @@ class AlignModel:
         cfg = inp['cfg'][bank]
         ident = cfg['restart_id'] if restart else self.ident
         at_restart = ident == cfg['restart_id']
-        near = at_restart or (ident + 1) % ID_MOD == cfg['restart_id']
+        # a restart pop in error keeps no marker
+        near = not restart and (at_restart or (ident + 1) % ID_MOD == cfg['restart_id'])
         errors = 0
         for lane in range(LANES):
             if not enabled[lane]:
@@ -1113,4 +1114,47 @@ async def test_overflow_at_error_pop(dut):
     bench.expect('marker given up', any(lane == lead_lane for _, lane in bench.model.given_up))
     restart = restart_pop(bench, error_pop)
     bench.expect('clean restart', restart is not None and not restart.sync)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_restart_pop_in_error(dut):
+    """A duplicate before the marker at full skew fails the restart pop, which hunts again."""
+    start_clock(dut)
+    bench = Bench(dut, 960)
+    lead_lane, lag_lane = bench.rng.sample(range(LANES), 2)
+    offsets = [bench.rng.randint(1, SKEW_MAX - 1) for _ in range(LANES)]
+    offsets[lead_lane] = 0
+    offsets[lag_lane] = SKEW_MAX
+    serials = bench.traffic.stream(20, 2 + 2 * ID_MOD + 4, first_id_for(bench.restart_id, 2),
+                                   bench.restart_id, offsets, jitter=0)
+    first = bench.traffic.last_arrival(serials[2]) + RESTART_DELAY + 1
+
+    # the lagging lane sends its word of RESTART_ID - 1 twice
+    victim = serials[2 + ID_MOD - 1]
+    taken = bench.traffic.arrival(victim, lag_lane)
+    bench.traffic.put(taken + 1, lag_lane, bench.traffic.words[taken][lag_lane])
+    error_pop = first + ID_MOD * XING
+    bench.at(5, lambda: bench.set_enable(1))
+    await bench.start()
+    await bench.run(bench.traffic.last_arrival(serials[-1]) + XING)
+
+    pops = bench.model.pops
+    bench.expect('error pop at RESTART_ID',
+                 any(pop.cycle == error_pop and pop.sync for pop in pops))
+    failed = restart_pop(bench, error_pop)
+    bench.expect('restart pop in error after the ten-cycle spacing',
+                 failed is not None and failed.cycle == error_pop + XING and failed.sync)
+    bench.expect('leading lane overflowed in the wait',
+                 any(cycle == error_pop + 5 and lane == lead_lane
+                     for cycle, lane in bench.model.overflows))
+    clean = restart_pop(bench, error_pop + XING)
+    bench.expect('clean restart on the next markers',
+                 clean is not None and clean.cycle == first + 2 * ID_MOD * XING and not clean.sync,
+                 f'{clean.cycle if clean else None}')
+    if clean is not None:
+        after = [pop for pop in pops if pop.cycle >= clean.cycle]
+        bench.expect('no SYNC after the restart',
+                     after and not any(pop.sync for pop in after))
+        bench.expect('at most 128 crossings lost', (clean.cycle - error_pop) // XING <= ID_MOD)
     bench.finish()

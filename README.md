@@ -323,7 +323,7 @@ after routing, in ps, and every net is routed in every unit that finished.
 | vmt_cal_egamma | full size, die 120 um | 22,924 | 27,276 | 3,871 | +1,079.4 | +1,531.4 | +22.0 | +10.9 | +1,727.1 | +1,991.0 | +59.1 | +58.7 | 0 | proved |
 | vmt_cal_jet | full size, die 100 um | 5,204 | 6,782 | 873 | +1,116.7 | +1,554.6 | +21.5 | +10.7 | +2,130.5 | +2,208.2 | +75.0 | +56.4 | 0 | proved |
 | vmt_cal_grid | full size, die 230 um | 76,315 | 105,635 | 13,244 | +1,199.7 | +1,571.5 | +26.5 | +9.4 | +1,333.7 | +1,736.3 | +96.7 | +103.2 | 0 | proved |
-| vmt_cal_align | full size, die 360 um, in parts | 274,715 | 354,631 | 47,310 | +371.4 | +974.7 | +19.4 | +20.3 | +466.9 | +1,259.7 | +195.6 | +170.7 | 0 | proved in parts |
+| vmt_cal_align | full size, die 360 um, in parts | 271,976 | 382,736 | 49,846 | +340.9 | +952.6 | +33.0 | +21.5 | +618.1 | +1,313.9 | +112.7 | +146.9 | 0 | proved in parts |
 
 Cells are counted after layout, without fill and tap cells. Every unit was
 laid out from the RTL of this release. The port delays of a unit layout are
@@ -350,7 +350,7 @@ a two-core machine has not been measured cleanly (known issues).
 |---|---|
 | The layout estimate after repair is at the limit | `make cal-synth` gives +257.7 ps before repair but 0 ps after repair on the register file's read data path, and single endpoints moved by up to about 500 ps between runs of unchanged logic |
 | The reset port of a unit layout is still timed against the virtual clock | syn/vmt_reset.sdc, which the muon processor's layouts share, gives rst_n one latency for both corners. Removal at the fast corner is met by hold buffers on the reset net (about 28 in series in the spy). Changing the shared file would mean laying out every muon unit again |
-| Hold margins of the alignment unit are thin | +19.4 ps at WC and +20.3 ps at BC after routing (`make cal-pnr-align`) |
+| Hold margins of the alignment unit are thin | +33.0 ps at WC and +21.5 ps at BC after routing (`make cal-pnr-align`) |
 | The grid flops load in every cycle without a shift | this keeps the late pop decision off the select of 14,976 flops at 400 MHz, at the cost of more flop activity between crossings |
 | Some busy window edges are probed only near the edge | a freeze set or cleared by a CTRL write can be probed three cycles from its access cycle only, because the cycles next to it are the setup cycles of APB transfers, and the first cycle of the row write, injection read and recorded frame windows always lies inside a spy or injection window |
 | The time of CI on a two-core machine is not measured cleanly | a rehearsal of `.ci/run` on a clean clone with an empty HOME, pinned to two cores (`taskset -c 0,1`), started before the pixel block joined `make ci` and shared those cores with other jobs (load average 13 to 30 on 8 cores). It had not finished after 125 minutes, so it gives no figure. By `make ci-times`, the calorimeter jobs add up to 60 job-minutes, down from about 109, and the pixel jobs to about two hours of one core |
