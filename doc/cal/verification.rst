@@ -107,7 +107,10 @@ loop, because a failed run gains nothing by going on.
    test_cal_recovery     flag0 and flag1 flips, a dropped and a duplicated word, an
                          overflow and an empty lane at a read, each on a leading and
                          a lagging lane at 70 cycles of skew, the restart at
-                         RESTART_ID, and 20,000 crossings with single faults
+                         RESTART_ID, a word of crossing RESTART_ID − 1 sent twice
+                         on the latest lane while the earliest lane is full, which
+                         fails the restart pop, and 20,000 crossings with single
+                         faults
    test_cal_modes        latency decreases with every last digit (CR-1), a restart in
                          a discard window, restarts at every offset of the slowest
                          marker (CR-2), a restart at the largest skew (CR-8), a

@@ -377,7 +377,9 @@ class CalModel:
         self.overflow = [False] * NUM_LANES
 
         if error_lanes:
-            keep = ident in ((restart_id - 1) % NUM_IDS, restart_id)
+            # A failed restart pop keeps no marker. Kept markers would make the next
+            # restart pop wait out a full lane's overflow and fail again.
+            keep = not restart and ident in ((restart_id - 1) % NUM_IDS, restart_id)
             for fifo in self.fifos:
                 if fifo and not (keep and (fifo[0] >> 257) & 1):
                     fifo.popleft()

@@ -230,6 +230,40 @@ def test_error_pop_before_restart_id_keeps_flag1_heads():
     assert (after['cycle'], after['ident'], after['sync']) == (1405, 0, False)
 
 
+def test_failed_restart_pop_pops_every_lane_and_hunts():
+    # lane 0 runs 70 cycles ahead of lane 35 and holds 8 words at every pop
+    restart_id = 45
+    phases = [2 * lane - 70 for lane in range(35)] + [0]
+    bench = started(restart_id=restart_id, phases=phases, count=300)
+
+    # lane 35 sends crossing 135 (id 44) again in 1371, so pop 1385 of id 45 fails
+    bench.word(35, 1371, restart_id - 1)
+    bench.run_to(1374)
+    assert len(bench.model.fifos[0]) == 8
+    bench.run_to(1394)
+    error = [p for p in bench.model.pops if p['sync']]
+    assert [(p['cycle'], p['ident'], p['error_lanes']) for p in error] == [(1385, 45, 1 << 35)]
+
+    # markers are kept, and lanes 0 to 2 overflow in 1390 to 1394 while waiting for 1395
+    assert all(cm.is_marker(fifo[0], restart_id) for fifo in bench.model.fifos)
+    assert bench.model.restart_pop == 1395
+    bench.run_to(1395)
+    restart = bench.model.pops[-1]
+    assert (restart['cycle'], restart['restart'], restart['sync']) == (1395, True, True)
+    assert restart['error_lanes'] == 0b111
+
+    # the failed restart pop takes every marker, and hunting waits for crossing 264
+    assert not any(fifo and cm.is_marker(fifo[0], restart_id) for fifo in bench.model.fifos)
+    bench.run_to(2700)
+    pops = bench.model.pops
+    later = pops[pops.index(restart) + 1:]
+    assert [(p['cycle'], p['ident'], p['sync'], p['resync']) for p in later[:4]] == [
+        (2665, 45, False, True), (2675, 46, False, False), (2685, 47, False, False),
+        (2695, 48, False, False)]
+    assert bench.model.stats['recoveries'] == 2
+    assert bench.model.errors == []
+
+
 def test_overflow_marks_next_pop():
     bench = started(count=30)
     bench.run_to(150)

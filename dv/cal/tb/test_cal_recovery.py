@@ -7,8 +7,8 @@ import random
 
 import cocotb
 
-from cal_env import (CROSSING, EG_LOST, JET_LOST, RESYNC, SATURATED, SUM_OVF, SYNC, bring_up,
-                     crossings_param, decode_frame, spread_phases)
+from cal_env import (CROSSING, EG_LOST, JET_LOST, MAX_SKEW, RESYNC, SATURATED, SUM_OVF, SYNC,
+                     bring_up, crossings_param, decode_frame, spread_phases)
 from cal_towers import NUM_LANES, random_plan
 
 TARGET_CROSSINGS = 20000
@@ -174,6 +174,44 @@ async def test_restart_at_restart_id(dut):
             env.error('restart right after the SYNC crossing lost %d crossings' % found['loss'])
     for line in lines:
         env.log.info(line)
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_dup_before_marker_restart_loop(dut):
+    """A duplicate ahead of the marker fails the restart pop, which must not keep markers."""
+    seed = 4202
+    restart_id = 45
+    rng = random.Random(seed)
+
+    # lane 0 leads lane 35 by the whole skew, so lane 0 holds 8 words at every pop
+    phases = [0] + [rng.randint(1, MAX_SKEW - 1) for _ in range(NUM_LANES - 2)] + [MAX_SKEW]
+    env = await bring_up(dut, seed, latency=100, restart_id=restart_id, phases=phases,
+                         jitter=0)
+    marker = env.front_end.serial_of(restart_id, env.lanes.next_serial + 3)
+    env.lanes.add_fault(NUM_LANES - 1, marker - 1, ('burst', 1))
+    found = await wait_recovery(env, marker - 1)
+    line = judge(env, 'dup', 'lagging', NUM_LANES - 1, marker - 1, found)
+
+    # the pop of the marker and the restart pop after it both fail in the model
+    pops = [pop for pop in env.model.pops if pop['sync']]
+    seen = [(pop['ident'], pop['restart']) for pop in pops[:2]]
+    if seen != [(restart_id, False), (restart_id, True)]:
+        env.error('model error pops %s, expected the marker pop and a failed restart pop'
+                  % seen)
+
+    # at most 128 crossings without a good frame, then clean frames
+    if found and found['restart'] is not None:
+        gap = found['restart_serial'] - found['sync_serial']
+        if gap > LOSS_LIMIT:
+            env.error('first frame without SYNC %d crossings after the first SYNC frame' % gap)
+        restart = env.frames.index(found['restart'])
+        await env.wait_frames(20)
+        for frame in env.frames[restart:]:
+            if (decode_frame(frame['beats'])['flags'] >> SYNC) & 1:
+                env.error('SYNC frame id %d after the restart' % (frame['beats'][0] & 0x7F))
+        line += ', first frame without SYNC %d crossings after the first SYNC frame' % gap
+    env.log.info(line)
     env.assert_clean()
 
 
