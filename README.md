@@ -194,6 +194,8 @@ FIFO takes the buffers and sizes that the worst copy needs.
 | The tracking pool is laid out with two of its eight engines | the unit is past 40,000 cells at full size, and ENGINES is the parameter that reduces it. The top level, which only wires the units, the reset synchronizer and the cycle stamp, is not laid out |
 | The gate-level test runs 50 crossings | the simulator runs the netlist at 2 to 6 cycles per second with the testbench attached, so a longer run takes hours |
 | The counter saturation of the 32-bit event counters is not reached at the top level | it is tested in the counter unit bench at 12 bits, and that bench is not part of the coverage run, so two lines of vmt_regs_counter count as uncovered |
+| A pT table write can be accepted while a crossing that uses the bank it writes is in flight | when LUT_SWAP applies in the cycle of the first injected pop, the pop's crossing keeps the old bank, which is standby from the next cycle, but the standby bank's busy state rises only two cycles after the pop. A write set up in the cycle after the pop is therefore accepted against the rule of section 10.6 of the interface datasheet, and `vmt_regs_chk` reports it (a_pt_write_standby). This was found by a directed simulation outside the test suite, no test of the suite reaches it, and the RTL is not yet mended |
+| The reference model does not follow five rules of the interface datasheet | it does not model BUSY, refuses no static-table write set up in the cycle in which the last word leaves or the cycle after and no pT write set up in the cycle in which the last word of the standby pT bank leaves, leaves queued and presented requests out of IDLE, and counts a LATE reply in the cycle of the reply rather than three cycles later (sections 6.3, 10.1, 10.6 and 10.7). The tests avoid these cases, so none of them is checked against the model, and the design's behaviour in each was measured only by directed simulations outside the test suite |
 
 ## Calorimeter trigger (Vagos-CJT)
 
@@ -353,6 +355,7 @@ a two-core machine has not been measured cleanly (known issues).
 | Hold margins of the alignment unit are thin | +33.0 ps at WC and +21.5 ps at BC after routing (`make cal-pnr-align`) |
 | The grid flops load in every cycle without a shift | this keeps the late pop decision off the select of 14,976 flops at 400 MHz, at the cost of more flop activity between crossings |
 | Some busy window edges are probed only near the edge | a freeze set or cleared by a CTRL write can be probed three cycles from its access cycle only, because the cycles next to it are the setup cycles of APB transfers, and the first cycle of the row write, injection read and recorded frame windows always lies inside a spy or injection window |
+| A burst of five or more copies of one word on the full earliest lane can cost more than 128 crossings | at 70 cycles of skew without jitter, the copies make that lane give its marker up, and the model then restarts a full round later, 134 crossings after the first SYNC frame. Up to four copies stay within the bound, and no test sends such a burst. This was found with the model alone. A burst of copies is more than the single fault that section 4.3 bounds |
 | The time of CI on a two-core machine is not measured cleanly | a rehearsal of `.ci/run` on a clean clone with an empty HOME, pinned to two cores (`taskset -c 0,1`), started before the pixel block joined `make ci` and shared those cores with other jobs (load average 13 to 30 on 8 cores). It had not finished after 125 minutes, so it gives no figure. By `make ci-times`, the calorimeter jobs add up to 60 job-minutes, down from about 109, and the pixel jobs to about two hours of one core |
 
 ## Pixel readout (Vagos-PXR)
