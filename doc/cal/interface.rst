@@ -204,9 +204,10 @@ At each pop from the links, with counter value i, the supervisor checks every
 enabled lane: flag0 must equal bit 0 of i, and flag1 must be set exactly when
 i equals RESTART_ID of the pop's bank. The crossing is in error when any
 enabled lane's flags disagree, when any enabled lane is empty at the pop, or
-when any enabled lane overflowed since the previous pop. An erroneous crossing
-is still processed and gets its frame with SYNC set, unless the release rule
-of section 4.4 discards it. LANE_ERR records which lanes failed.
+when any enabled lane overflowed since the previous pop and has not popped a
+word while hunting since then. An erroneous crossing is still processed and
+gets its frame with SYNC set, unless the release rule of section 4.4 discards
+it. LANE_ERR records which lanes failed.
 
 A pop in error pops every non-empty enabled lane except those whose head word
 carries flag1 = 1 while i equals RESTART_ID − 1 or RESTART_ID (modulo 128).

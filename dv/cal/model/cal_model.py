@@ -342,11 +342,14 @@ class CalModel:
                 elif word is not None:
                     self._count('hunt_drops')
                 continue
+            # a lane that pops while hunting restarts after any word it lost
             if not is_marker(fifo[0], restart_id):
                 fifo.popleft()
+                self.overflow[lane] = False
             elif word is not None and len(fifo) == FIFO_DEPTH:
                 # a full lane gives up its marker only to take the next word
                 fifo.popleft()
+                self.overflow[lane] = False
                 self._count('markers_given_up')
             if word is not None:
                 fifo.append(word)

@@ -277,6 +277,42 @@ def test_overflow_marks_next_pop():
     assert bench.model.stats['overflows'] >= 1
 
 
+def test_overflow_before_marker_given_up_spares_restart():
+    # lane 0 runs 75 cycles ahead, past the skew limit, and holds 8 words at every pop
+    bench = started(phases=[-75] + [0] * 35, count=300)
+
+    # lane 35 loses its marker of crossing 136, so pop 1385 of id 0 finds it empty
+    bench.words[1380] = [(lane, word) for lane, word in bench.words[1380] if lane != 35]
+    bench.run_to(1384)
+    assert len(bench.model.fifos[0]) == 8
+    assert bench.model.stats['overflows'] == 0
+    bench.run_to(1385)
+    error = [p for p in bench.model.pops if p['sync']]
+    assert [(p['cycle'], p['ident'], p['error_lanes']) for p in error] == [(1385, 0, 1 << 35)]
+
+    # lane 0 keeps its marker and loses the word of 1385
+    assert cm.is_marker(bench.model.fifos[0][0], 0) and len(bench.model.fifos[0]) == 8
+    assert bench.model.stats['overflows'] == 1
+
+    # lane 35 has no marker, so lane 0 gives its marker up for the word of 1395
+    bench.run_to(1394)
+    assert bench.model.stats['markers_given_up'] == 0
+    bench.run_to(1395)
+    assert bench.model.stats['markers_given_up'] == 1
+    assert not cm.is_marker(bench.model.fifos[0][0], 0)
+
+    # markers of crossing 264 in 2585 on lane 0 and 2660 elsewhere, restart pop in 2665
+    bench.run_to(2690)
+    pops = bench.model.pops
+    later = pops[pops.index(error[0]) + 1:]
+    assert [(p['cycle'], p['ident'], p['sync'], p['resync']) for p in later] == [
+        (2665, 0, False, True), (2675, 1, False, False), (2685, 2, False, False)]
+    assert later[0]['restart'] and later[0]['error_lanes'] == 0
+    assert bench.model.stats['overflows'] == 1
+    assert bench.model.stats['recoveries'] == 1
+    assert bench.model.errors == []
+
+
 def test_empty_lane_at_pop():
     bench = started(count=30, phases=[0] * 35 + [4])
     bench.run_to(110)
