@@ -45,6 +45,9 @@ The testbench files are listed below.
    dv/tb/vmt_scenarios.py           directed crossing contents
    dv/tb/vmt_regmap.py              register offsets parsed from sw/vmt_regs.h
    dv/tb/test_top_*.py              top-level tests
+   dv/checkers/vmt_cover.sv         cover properties of section 5.1, with
+                                    vmt_eval_cover.sv, vmt_engine_cover.sv and
+                                    their bind files
    build/sim/top.f                  file list of the simulated design, made by make
    ===============================  ==============================================
 
@@ -192,9 +195,15 @@ The corner cases of the requirements are covered by these tests.
                                          neighbours, fourfold then threefold
    test_cap_and_cap_plus_one             CAP 4, 12 and 1 with cap and cap + 1
                                          candidates, spy mode, output rows read
+   test_seed_without_m1_window           central seeds whose M1 window lists no
+                                         sector, beside seeds with full windows
    test_reply_around_deadline            M3 reply ending at d − 1, d and d + 1
    test_identifier_wrap_and_recovery     RESTART_ID 127, wraps in reading and
                                          after a recovery restart
+   test_decrease_gap_then_flag_error     L = 511 to 64 with 44 crossings
+                                         discarded, flag0 flipped on the first
+                                         kept crossing, one word with SYNC and
+                                         RESYNC
    test_m1_and_m2_ties                   M1 pads at equal distance and different
                                          x, M2 pads at columns 2c and 2c + 1,
                                          pT table making the tie visible
@@ -440,7 +449,7 @@ branches of ``vmt_regs.sv``. The counter bench is not part of that run, and
 A coverage run needs the cover points below in addition to line and branch
 coverage.
 
-.. table:: Cover points
+.. table:: Cover points of the test plan
 
    ===========================  ==================================================
    Cover point                  Bins
@@ -469,6 +478,111 @@ coverage.
    tracking ties                M1 equal distance, M2 equal distance
    reset                        mid-traffic, access in the first cycle after
    ===========================  ==================================================
+
+5.1 Cover properties
+--------------------
+
+Every bin is a labelled cover property in one of three bound checkers.
+``vmt_cover`` is bound into ``vmt_top`` and reads the ports, the nets of the
+top level and, through the bind, internal nets of the alignment supervisor,
+dispatcher, gatherer and register file. ``vmt_eval_cover`` is bound into each
+of the 28 seed evaluators and ``vmt_engine_cover`` into each tracking engine,
+and a point of these two is hit when any instance hits it. Every point is
+held off until the checker has seen a reset, which loads a 32-bit key, so a
+random start state never counts.
+
+Duplicate requests have no M3 bin, because the M3 sector of a candidate is its
+seed and two candidates of one crossing never share a seed. The deadline d of
+a crossing is t + L − 4, taken from the pop stamp and the latency of its bank,
+and a reply's cycle is that of its last beat. ``make coverage`` builds with
+Verilator's ``--coverage-user``, reads the count of every labelled cover
+property of the block's checkers from the coverage databases of all runs, and
+fails naming each point that is missed or absent from the databases. The
+points are listed in the following table.
+
+.. table:: Cover properties
+
+   ===============================  ================================================
+   Point                            Hit when
+   ===============================  ================================================
+   c_cand_0, c_cand_1,              a crossing leaves identification with 0, 1, 2 to
+   c_cand_2_to_11, c_cand_12        11 or 12 candidates found
+   c_cand_cap_plus_1                a crossing with OVERFLOW and exactly CAP + 1
+                                    candidates found
+   c_cap_1, c_cap_4, c_cap_12       a crossing identified under CAP 1, 4 or 12 with
+                                    at least CAP candidates
+   c_coinc_fourfold                 a seed evaluator hits in fourfold mode
+   c_coinc_three_m2_central         a threefold hit with the M2 central sector hit
+   c_coinc_three_one_neighbour      a threefold hit, M2 central empty, exactly one
+                                    M2 neighbour hit
+   c_coinc_three_first_of_two       a threefold hit, M2 central empty, exactly two
+                                    M2 neighbours hit, the first taken
+   c_coinc_three_fallback           a threefold hit, M2 central and neighbours empty
+   c_m4_central, c_m5_central       a seed with the M4 (M5) central sector hit
+   c_m4_one_neighbour,              a seed with the M4 (M5) central sector empty and
+   c_m5_one_neighbour               exactly one masked neighbour hit
+   c_m4_two_neighbours,             a seed with the M4 (M5) central sector empty and
+   c_m5_two_neighbours              exactly two masked neighbours hit
+   c_m2_side_central, _left,        an evaluator hit whose candidate has M2 side
+   _right                           central, left or right
+   c_m1_sectors_0 to _4             a candidate enters the request search with 0 to
+                                    4 M1 window sectors
+   c_m1_shared                      an M1 sector of a candidate was requested by an
+                                    earlier candidate of the crossing
+   c_dup_m1, c_dup_m2, c_dup_m4,    a candidate's request on that station's lane is
+   c_dup_m5                         dropped as already requested
+   c_reply_complete                 a reply is taken by a waiting slot
+   c_reply_mismatch_sector          a reply of an open crossing is refused while a
+                                    slot holds its identifier and no slot of its
+                                    crossing lists its sector on that lane
+   c_reply_mismatch_id              a reply of an open crossing is refused, no slot
+                                    of its crossing lists its sector on that lane,
+                                    and a slot of another crossing waits for it
+   c_reply_mismatch_halves          the two halves of an M1 or M2 reply of an open
+                                    crossing disagree
+   c_reply_duplicate                a reply is refused whose sector a slot of its
+                                    crossing has already received on that lane
+   c_reply_late                     a reply arrives for a closed identifier
+   c_reply_before_deadline,         a complete reply whose last beat is in cycle
+   _at_deadline, _after_deadline    d − 1, d or d + 1 of its crossing
+   c_req_held_at_deadline           a request is presented and not taken in the
+                                    cycle in which its crossing closes
+   c_flag_<flag>                    a decision word with SYNC, OVERFLOW, BUSY,
+                                    TIMEOUT, MISSING, MISMATCH, LATE or RESYNC
+   c_flag_sync_resync               a decision word with SYNC and RESYNC
+   c_sync_flag0, c_sync_flag1       a sync error at a link pop with a filled lane
+                                    whose flag0 (flag1) differs from the expected
+   c_sync_empty, c_sync_overflow    a sync error at a link pop with an empty lane
+                                    or a lane that overflowed
+   c_restart_taken                  a restart pop in a recovery
+   c_restart_blocked                a restart refused by open identifiers
+   c_decrease_discard_0, _1, _44    a kept pop at a lower latency than the previous
+                                    kept pop, after 0, 1 or 44 discarded pops
+   c_decrease_error_in_gap          a discarded pop with a sync error
+   c_commit_reading                 a commit applied while reading
+   c_commit_stopped                 a commit applied while reading is stopped
+   c_commit_pending_refusal         a shadow or COMMIT write refused while a commit
+                                    is pending
+   c_pt_swap_traffic                a pT bank swap applied while reading with
+                                    crossings open
+   c_mode_normal, c_mode_spy        a kept pop whose bank has OPMODE normal or spy
+   c_inject_from_idle               injection entered from idle
+   c_inject_from_reading            a link pop that enters injection
+   c_inject_leave                   an injected pop that leaves injection for
+                                    hunting
+   c_id_wrap_reading                a read pop with identifier 0 after a read pop
+                                    with identifier 127
+   c_id_wrap_restart                a read pop with identifier 0 after a restart
+                                    pop with identifier 127
+   c_m1_tie                         two or more M1 hits at the nearest distance of
+                                    a candidate
+   c_m2_tie                         M2 hits left and right of the extrapolation,
+                                    the two nearest columns exactly as far
+   c_reset_mid_traffic              ``rst_n`` low in the cycle after one with a
+                                    crossing open or a request presented
+   c_access_after_reset             ``psel`` high in the first cycle with ``rst_n``
+                                    high
+   ===============================  ================================================
 
 6 Model rules for open points
 =============================
@@ -547,8 +661,10 @@ compiles again.
 ==========
 
 ``make coverage`` runs the unit benches and the top-level tests unchanged
-under Verilator with line coverage and assertions on, and merges the results
-on the source lines of ``rtl/``. Tests that read ``VMT_XINGS`` run 2,000
+under Verilator with line coverage, the cover properties of section 5.1 and
+assertions on, and merges the results on the source lines of ``rtl/``. It
+fails when lines or branches are below 90 % or when a cover property is
+missed. Tests that read ``VMT_XINGS`` run 2,000
 crossings. The Verilator model of ``vmt_top`` is built once, and every
 top-level run starts from that build. The cases of test_top_targets,
 test_top_random, test_top_recovery and test_top_review run one per
@@ -562,9 +678,8 @@ test_random_l80, test_random_l200 and test_jitter_never_sync. They reach no
 line or branch that the directed runs miss, and they still run in
 ``make test``. This was measured by one coverage run of all 43 simulations
 (the two random cases then ran as one), whose databases were merged once
-with all of them and once without the seven that held these cases. The
-block has no cover property of its own, so lines and branches are the only
-points of its database. The figures are given below.
+with all of them and once without the seven that held these cases. That
+comparison counts lines and branches only. The figures are given below.
 
 .. table:: Coverage with and without the random and target runs
 
@@ -576,17 +691,19 @@ points of its database. The figures are given below.
    ======  ===============  ===============
 
 The same lines and branches are covered in both, not only as many. The seven
-runs took 1,043 of the 4,770 simulation seconds of that coverage run. The
-figures of ``make coverage`` are given below.
+runs took 1,043 of the 4,770 simulation seconds of that coverage run. Every
+cover property is hit without them. The figures of ``make coverage`` are
+given below.
 
 .. table:: Coverage of rtl/ (make coverage)
 
-   ======  =======  ======  ========
-   Metric  Covered  Points  Coverage
-   ======  =======  ======  ========
-   line    495      501     98.8 %
-   branch  647      652     99.2 %
-   ======  =======  ======  ========
+   ============  =======  ======  ========
+   Metric        Covered  Points  Coverage
+   ============  =======  ======  ========
+   line          495      501     98.8 %
+   branch        647      652     99.2 %
+   cover points  76       76      100 %
+   ============  =======  ======  ========
 
 The uncovered lines lie in the units listed below, as read from the
 annotated sources in ``build/coverage/annotated``.

@@ -94,10 +94,14 @@ else
   test_glob='test_top_*.py'
   known=$root/dv/known_issues.txt
   units=""
+  # every checker of the block, as the Makefile's CHECKERS
+  checkers=$(ls "$root"/dv/checkers/vmt_*.sv | grep -v -e '/vmt_cal_' -e '/vmt_pix_')
   split_args=""
   start_state=2
-  # The runs of random or target traffic reach no line or branch that the
-  # directed runs miss, so they are left out here. They still run in make test.
+  export COMPILE_ARGS=--coverage-user
+  # The runs of random or target traffic reach no line, branch or cover point
+  # that the directed runs miss, so they are left out here. They still run in
+  # make test.
   split_tests="test_top_targets test_top_recovery test_top_review test_top_random"
   left_out="test_target1_latency_80 test_target1_latency_200 test_target2_no_timeout \
     test_target3_flag_mismatch_and_recovery test_target3_full_skew test_random_l80 \

@@ -71,6 +71,23 @@ async def test_cap_and_cap_plus_one(dut):
     env.assert_clean()
 
 
+@cocotb.test()
+async def test_seed_without_m1_window(dut):
+    # central seeds whose M1 window lists no sector, beside seeds with a full window
+    geom = vmt_geometry.generate(random.Random(408))
+    bare = [17 * k for k in range(3)]
+    for seed in bare:
+        geom.m1win[seed] = [vmt_geometry.NO_SECTOR] * 4
+    env = await bring_up(dut, 408, geometry=geom, traffic_plan=directed_plan([central_seeds(6)]),
+                         round_trip=20, spread=4)
+    await env.cycles(10 * 4 * 30)
+
+    with_hits = [x for x in released(env) if x.hits]
+    env.log.info('crossings with candidates %d' % len(with_hits))
+    assert len(with_hits) > 20
+    env.assert_clean()
+
+
 # =============================================================================
 # Replies and identifiers
 # =============================================================================
@@ -117,6 +134,32 @@ async def test_identifier_wrap_and_recovery(dut):
     assert len(restarts) >= 2 and any(flagged(x, SYNC) for x in words)
     for k in restarts:
         assert words[k].ident == 127 and words[k + 1].ident == 0
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_decrease_gap_then_flag_error(dut):
+    # 511 to 64 discards 44 crossings, and a flag error on the first kept one puts
+    # SYNC and RESYNC into one word
+    env = await bring_up(dut, 409, traffic_plan=lambda n: {'muons': (0, 2), 'noise': 0.01},
+                         bank={'latency': 511}, round_trip=16, spread=4, margin=48)
+    await env.cycles(10 * 80)
+    await env.commit(latency=64)
+    await env.wait_commit_applied()
+
+    # The last kept crossing at L = 511 gives the serial of the gap's first pop.
+    last = env.model.crossings[-1]
+    near = env.lanes.serial_at(env.cycle)
+    serial = next(s for s in range(near, near - 40, -1) if env.lanes.front_end.fe_id(s) == last.ident)
+    assert serial + 45 >= env.lanes.next_serial
+    env.lanes.faults[(45, serial + 45)] = 'flip0'
+    await env.cycles(10 * 400)
+
+    both = [x for x in released(env) if flagged(x, SYNC) and flagged(x, RESYNC)]
+    env.log.info('discarded %d, SYNC and RESYNC words %d' % (env.model.counters['discarded'],
+                                                            len(both)))
+    assert env.model.counters['discarded'] == 44
+    assert len(both) == 1 and both[0].ident == (last.ident + 45) % 128
     env.assert_clean()
 
 

@@ -65,8 +65,8 @@ It runs `lint` (Verilator -Wall, slang and Verible on the shipped RTL),
 checks for latches, loops, undriven and multiply driven nets), `formal`
 (SymbiYosys proofs), `mutants` (the deliberate test bugs of `dv/mutants/`,
 each applied to a copy of the RTL and run as a job of its own against the one
-test case that kills it) and `coverage` (line and branch coverage
-with the same testbenches under Verilator) for the muon processor, `cal-ci`
+test case that kills it) and `coverage` (line, branch and cover-point
+coverage with the same testbenches under Verilator) for the muon processor, `cal-ci`
 for the calorimeter trigger and `pix-ci` for the pixel readout (sections
 below). Every simulation writes its wall time beside its result, and the
 job times of one CI run are tabulated in doc/verification.rst. The release checks run
@@ -157,6 +157,7 @@ targets are the requirements' figures.
 | Decision ring and abort path at four slots | proved | proved unbounded (k-induction) | `make formal` |
 | Line coverage of rtl/ under Verilator, same testbenches | 90 % | 98.8 % (495 of 501), no exclusions | `make coverage` |
 | Branch coverage of rtl/ under Verilator, same testbenches | 90 % | 99.2 % (647 of 652), no exclusions | `make coverage` |
+| Cover points of the test plan hit, as cover properties of the bound checkers | all of the test plan's | 76 of 76 | `make coverage` |
 | Mutants killed of 30 | 30, at most two waived | 28 killed, 2 waived (M19 and M33, each proved equivalent) | `make mutants`, `make formal` |
 
 The layout of each unit is given below (`make pnr`). Every slack is taken
