@@ -280,9 +280,9 @@ targets are those of the block's specification.
 | Crossings lost per recovery in the same run | at most 128 | at most 127 (mean 64.6) | `make cal-test` (same test) |
 | Jets from deposits confined to one tower block, equal blocks, shared towers, saturated and halo neighbours (CR-11) | every case as the model and the datasheet rule | 5 of 5 tests, 48 directed cases and 400 random crossings | `make cal-test` (test_cal_jets) |
 | Spy command writes at the edges of every busy window | PSLVERR and effect as the model | 45 of 45 commands in 5 tests | `make cal-test` (test_cal_spy_window) |
-| Worst slack at 2,500 ps, slow corner, ideal clock, before repair, and total negative slack | not negative | +257.7 ps, 0 ps total negative slack | `make cal-synth` |
-| Slack at 2,500 ps, slow corner, layout estimate after repair | not negative | 0 ps (u_regs.apb_sel_q to prdata[9]) | `make cal-synth` |
-| Cells, registers, area | | 370,768 cells, 108,754 registers, 74,697 um2 | `make cal-synth` |
+| Worst slack at 2,500 ps, slow corner, ideal clock, before repair, and total negative slack | not negative | −90.7 ps (u_spy.in_cmd_read_q to u_spy.buf_q[256]), −169.0 ps over 2 endpoints, not met (known issues). Every other unit is at +208.6 ps or more | `make cal-synth` |
+| Slack at 2,500 ps, slow corner, layout estimate after repair | not negative | +15 ps (u_regs.apb_sel_q to prdata[11]) | `make cal-synth` |
+| Cells, registers, area | | 380,707 cells, 108,754 registers, 75,190 um2 | `make cal-synth` |
 | Synthesized netlist against the model, 50 random crossings from unknown state | pass | pass, 58 frames, 1,040 cycles | `make cal-gl-top` |
 | Control outputs known after reset from unknown state, 2,000 cycles | all known | all known, 10 APB transfers | `make cal-gl-reset` |
 | Line coverage of rtl/cal/ under Verilator, same testbenches, random start state | 90 % | 99.2 % (384 of 387), no exclusions | `make cal-coverage` |
@@ -340,18 +340,21 @@ units were not laid out again.
 
 ### Release
 
-The block's own release checks pass: `make cal-ci`, `make cal-synth` with
-no negative slack before repair, `make cal-gl-top`, `make cal-gl-reset`, and
-`make cal-pnr` with every unit routed, no DRC, no negative setup, hold,
-recovery or removal slack at WC and BC, and every routed netlist proved. The
-block is not yet declared at release 1.0, because the time of the whole CI on
-a two-core machine has not been measured cleanly (known issues).
+`make cal-synth` fails, because two endpoints of the spy unit have negative
+slack before repair (known issues). The block's other release checks pass:
+`make cal-ci`, `make cal-gl-top`, `make cal-gl-reset`, and `make cal-pnr`
+with every unit routed, no DRC, no negative setup, hold, recovery or removal
+slack at WC and BC, and every routed netlist proved. The block is not yet
+declared at release 1.0, because of the synthesis miss and because the time
+of the whole CI on a two-core machine has not been measured cleanly (known
+issues).
 
 ### Known issues
 
 | Issue | Reason |
 |---|---|
-| The layout estimate after repair is at the limit | `make cal-synth` gives +257.7 ps before repair but 0 ps after repair on the register file's read data path, and single endpoints moved by up to about 500 ps between runs of unchanged logic |
+| `make cal-synth` misses the clock before repair | u_spy.buf_q[256] and u_spy.buf_q[257] have −90.7 ps and −78.2 ps (−169.0 ps in total) on the select path from u_spy.in_cmd_read_q, with no waiver, so the target fails. The spy unit's own layout meets setup after repair (`make cal-pnr-spy`) |
+| The layout estimate after repair is close to the limit | `make cal-synth` gives +15 ps after repair on the register file's read data path (u_regs.apb_sel_q to prdata[11]), and single endpoints moved by up to about 500 ps between runs of unchanged logic |
 | The reset port of a unit layout is still timed against the virtual clock | syn/vmt_reset.sdc, which the muon processor's layouts share, gives rst_n one latency for both corners. Removal at the fast corner is met by hold buffers on the reset net (about 28 in series in the spy). Changing the shared file would mean laying out every muon unit again |
 | Hold margins of the alignment unit are thin | +33.0 ps at WC and +21.5 ps at BC after routing (`make cal-pnr-align`) |
 | The grid flops load in every cycle without a shift | this keeps the late pop decision off the select of 14,976 flops at 400 MHz, at the cost of more flop activity between crossings |
