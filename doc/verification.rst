@@ -769,70 +769,59 @@ The figures below were measured by the two targets.
 10 CI job times
 ===============
 
-``make ci`` runs every job of both blocks under one make, with as many job
-slots as the machine has cores. Every simulation writes its wall time to
+``make ci`` runs every job of the three blocks under one make, with as many
+job slots as the machine has cores. Every simulation writes its wall time to
 ``sim.seconds`` beside ``sim.rc``, the mutant runs keep theirs in their
 ``.outcome`` files, and the lint, elaboration, formal, model and coverage
-jobs write ``job.seconds``. ``make ci-times`` prints one line per job
-(target, job folder, seconds), longest first, for the build folder given by
-``BUILD``. The figures of a coverage job include its own runs, which draw on
-the same job slots.
+jobs of the processor and the calorimeter write ``job.seconds``. The pixel
+lint, elaboration, formal and model jobs write no time. ``make ci-times``
+prints one line per job (target, job folder, seconds), longest first, for the
+build folder given by ``BUILD``. The figure of a coverage job includes its own
+runs, which draw on the same job slots.
 
-The times below come from two runs on the same machine, which has eight
-cores and is shared with other jobs (load average 13 to 30 during both runs).
-Run A is ``.ci/run`` on a clean clone with an empty ``HOME``, pinned to two
-cores (``taskset -c 0,1``, so ``make -j2 ci``), read with ``make ci-times``
-while it was still running: the jobs it had not finished are missing. It ran
-the repository as it was before the formal proofs were moved ahead of the
-coverage builds and before the random and target runs left coverage. Run B
-is ``make -j2 BUILD=build-ci-muon mutants``, ``coverage`` with every run
-and, with one job slot, ``lint elab formal``, not pinned. Its coverage job
-reused a top build of an earlier run, whose C++ compile had taken 1,883 s.
-The other jobs of run B that run A had finished are not listed.
+The times below come from ``.ci/run`` on a clean clone with an empty
+``HOME``, pinned to two cores (``taskset -c 0,1``, so ``make -j2 ci``). The
+machine has eight cores, and other work was kept off the two used. The run
+passed in 4,804 s of wall time, and the jobs listed add up to 9,211 s. The
+runs of a coverage job are counted in that job and not listed again.
 
 .. table:: CI job times (make ci-times)
 
-   ==============  ============================================================  ===  =======
-   Target          Job                                                           Run  Seconds
-   ==============  ============================================================  ===  =======
-   cal-coverage    cal/coverage                                                  A       2925
-   formal          formal                                                        B       2662
-   coverage        coverage                                                      B       2411
-   test-top        top/test_top_targets/test_target2_no_timeout                  A       1756
-   test-top        top/test_top_targets/test_target3_flag_mismatch_and_recovery  A       1460
-   test-top        top/test_top_targets/test_target1_latency_200                 A       1200
-   test-top        top/test_top_targets/test_target3_full_skew                   A       1171
-   test-top        top/test_top_targets/test_target1_latency_80                  A       1154
-   cal-test        cal/top/test_cal_targets/test_targets_l64                     A        910
-   cal-test        cal/top/test_cal_targets/test_targets_l200                    A        597
-   cal-test        cal/top/test_cal_recovery/test_target_recovery                A        555
-   test-model      model                                                         A        325
-   test-top        top/test_top_reset                                            A        272
-   test-top        top/test_top_corners                                          A        252
-   lint            lint                                                          B        217
-   test-top        top/test_top_regs                                             A        152
-   test-top        top/test_top_recovery/test_flip0_lead_lane                    A        121
-   test-top        top/test_top_random                                           A        113
-   mutants         mutants/M22                                                   B        112
-   test-top        top/test_top_recovery/test_drop_lag_lane                      A        107
-   mutants         mutants/M14                                                   B        104
-   test-top        top/test_top_recovery/test_flip1_lag_lane                     A        100
-   test-top        top/test_top_recovery/test_dup_lead_lane                      A         97
-   test-top        top/test_top_recovery/test_flip1_lead_lane                    A         96
-   test-top        top/test_top_recovery/test_dup_lag_lane                       A         95
-   mutants         mutants/M27                                                   B         95
-   test-top        top/test_top_recovery/test_flip0_lag_lane                     A         92
-   test-top        top/test_top_recovery/test_drop_lead_lane                     A         91
-   test-top        top/test_top_review/test_dr6_faults_around_marker_max_skew    A         70
-   mutants         mutants/M05                                                   B         65
-   cal-test-model  cal/model                                                     A          8
-   elab            elab                                                          B          6
-   mutants         26 shorter jobs, together                                     B        693
-   test-top        22 shorter jobs, together                                     A        609
-   cal-test        8 shorter jobs, together                                      A         81
-   test-unit       4 shorter jobs, together                                      A         72
-   ==============  ============================================================  ===  =======
+   ==============  ============================================================  =======
+   Target          Job                                                           Seconds
+   ==============  ============================================================  =======
+   coverage        coverage                                                         1950
+   cal-coverage    cal/coverage                                                      888
+   formal          formal                                                            665
+   pix-test        pix/top/test_pix_targets/test_target_l16                          614
+   pix-test        pix/top/test_pix_targets/test_target_l500                         567
+   pix-test        pix/top/test_pix_targets/test_target_loss_l500                    564
+   test-top        top/test_top_targets/test_target2_no_timeout                      284
+   test-top        top/test_top_targets/test_target1_latency_200                     282
+   test-top        top/test_top_targets/test_target1_latency_80                      271
+   test-top        top/test_top_targets/test_target3_full_skew                       236
+   test-top        top/test_top_targets/test_target3_flag_mismatch_and_recovery      230
+   cal-formal      cal/formal                                                        186
+   cal-test        cal/top/test_cal_targets/test_targets_l64                         166
+   cal-test        cal/top/test_cal_targets/test_targets_l200                        152
+   cal-test        cal/top/test_cal_recovery/test_target_recovery                    148
+   pix-test        pix/top/test_pix_review                                            80
+   test-top        top/test_top_corners                                               61
+   test-top        34 shorter jobs, together                                         627
+   cal-test        27 shorter jobs, together                                         300
+   pix-test        16 shorter jobs, together                                         295
+   mutants         30 shorter jobs, together                                         216
+   cal-mutants     30 shorter jobs, together                                         148
+   pix-mutants     30 shorter jobs, together                                         139
+   test-model      1 shorter job                                                      49
+   lint            1 shorter job                                                      49
+   cal-lint        1 shorter job                                                      21
+   test-unit       4 shorter jobs, together                                           18
+   cal-test-model  1 shorter job                                                       3
+   elab            1 shorter job                                                       2
+   cal-elab        1 shorter job                                                       0
+   ==============  ============================================================  =======
 
-The coverage builds of both blocks, the formal proofs and the five target
-runs of the processor are the longest jobs, and each of them is longer than
-all mutants of the processor together.
+The processor's jobs take about 82 minutes of one core, the calorimeter's
+about 34 and the pixel readout's about 38, of which its three
+20,000-crossing target cases take 29.

@@ -362,7 +362,9 @@ Verilator, from a random state of every flop, and merges their coverage of
 test_cal_targets, test_target_recovery, test_random_l200 and test_depth. They
 reach no line, branch or cover point that the other runs miss, and they still
 run in ``make cal-test``. The results are listed in the following table,
-together with those of the same script with no run left out.
+together with those of the same script with no run left out, which was run
+before test_dup_before_marker_restart_loop and the alignment bench's
+test_restart_pop_in_error were added.
 
 .. table:: Coverage (``make cal-coverage``)
 
@@ -372,7 +374,7 @@ together with those of the same script with no run left out.
    line          90%     99.2% (384 of 387)      99.2% (384 of 387)
    branch        90%     100.0% (432 of 432)     100.0% (432 of 432)
    cover points  all     59 of 59                59 of 59
-   tests                 90 passed, 0 failed     95 passed, 0 failed
+   tests                 92 passed, 0 failed     95 passed, 0 failed
    ============  ======  ======================  ======================
 
 The three lines missed are the body of the constant function

@@ -69,7 +69,10 @@ test case that kills it) and `coverage` (line, branch and cover-point
 coverage with the same testbenches under Verilator) for the muon processor, `cal-ci`
 for the calorimeter trigger and `pix-ci` for the pixel readout (sections
 below). Every simulation writes its wall time beside its result, and the
-job times of one CI run are tabulated in doc/verification.rst. The release checks run
+job times of one CI run are tabulated in doc/verification.rst. On a clean
+clone with an empty HOME, `.ci/run` pinned to two cores (`taskset -c 0,1`,
+so `make -j2 ci`) passed in 4,804 s, about 80 minutes, for all three blocks
+(`make ci-times`). The release checks run
 outside CI:
 `make synth` synthesizes the whole design at the slow corner and fails on any
 negative slack before repair, `make gl-top` and `make gl-reset` simulate the
@@ -345,9 +348,7 @@ slack before repair (known issues). The block's other release checks pass:
 `make cal-ci`, `make cal-gl-top`, `make cal-gl-reset`, and `make cal-pnr`
 with every unit routed, no DRC, no negative setup, hold, recovery or removal
 slack at WC and BC, and every routed netlist proved. The block is not yet
-declared at release 1.0, because of the synthesis miss and because the time
-of the whole CI on a two-core machine has not been measured cleanly (known
-issues).
+declared at release 1.0, because of the synthesis miss.
 
 ### Known issues
 
@@ -360,7 +361,6 @@ issues).
 | The grid flops load in every cycle without a shift | this keeps the late pop decision off the select of 14,976 flops at 400 MHz, at the cost of more flop activity between crossings |
 | Some busy window edges are probed only near the edge | a freeze set or cleared by a CTRL write can be probed three cycles from its access cycle only, because the cycles next to it are the setup cycles of APB transfers, and the first cycle of the row write, injection read and recorded frame windows always lies inside a spy or injection window |
 | A burst of five or more copies of one word on the full earliest lane can cost more than 128 crossings | at 70 cycles of skew without jitter, the copies make that lane give its marker up, and the model then restarts a full round later, 134 crossings after the first SYNC frame. Up to four copies stay within the bound, and no test sends such a burst. This was found with the model alone. A burst of copies is more than the single fault that section 4.3 bounds |
-| The time of CI on a two-core machine is not measured cleanly | a rehearsal of `.ci/run` on a clean clone with an empty HOME, pinned to two cores (`taskset -c 0,1`), started before the pixel block joined `make ci` and shared those cores with other jobs (load average 13 to 30 on 8 cores). It had not finished after 125 minutes, so it gives no figure. By `make ci-times`, the calorimeter jobs add up to 60 job-minutes, down from about 109, and the pixel jobs to about two hours of one core |
 
 ## Pixel readout (Vagos-PXR)
 
@@ -432,18 +432,15 @@ named in its row). `make pix-synth` synthesizes the block at the slow corner
 outside CI. `make pix-coverage` measures line, branch and cover-point
 coverage under Verilator, but is not yet part of CI (known issues).
 
-The simulator runs the full matrix at 149 to 161 cycles per processor second
-with the testbench attached (`make pix-test`, test_pix_targets), so each
-20,000-crossing target case of 200,000 cycles takes about 25 minutes of one
-core.
+Each 20,000-crossing target case of test_pix_targets takes about ten
+minutes of one core on the simulator with the testbench attached (564 to
+614 s in the two-core run of `.ci/run`, `make ci-times`).
 
 ### Measured results
 
 Every figure below was measured by the make target named beside it, with the
 model checking every event bit for bit. The targets are those of the block's
-specification. The three 20,000-crossing target figures were measured on the
-RTL before the last timing fixes of the core, region, column and builder, and
-`make ci` runs them again. Every other pixel test passes on the final RTL.
+specification.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -451,7 +448,7 @@ RTL before the last timing fixes of the core, region, column and builder, and
 | Events at L = 500, same traffic | as above | 525 events equal, none refused | `make pix-test` (test_pix_targets test_target_l500) |
 | Refused triggers at L = 500, design occupancy, one in 40, out_ready high, 20,000 crossings | 0 | 0 | `make pix-test` (test_pix_targets test_target_loss_l500) |
 | Pixel hits lost in the same run | at most 0.1 % | 0.026 % (23 of 89,255), none in a triggered crossing | `make pix-test` (same test) |
-| Output busy from out_ready rising to the last trailer, backlog of 32 triggers on consecutive crossings | at least 90 % | 100 % in each of 4 runs (490 words) | `make pix-test` (test_pix_targets test_target_backlog) |
+| Output busy from out_ready rising to the last trailer, backlog of 32 triggers on consecutive crossings | at least 90 % | 100 % in each of 4 runs (475 words) | `make pix-test` (test_pix_targets test_target_backlog) |
 | Column FIFO overrun with out_ready low and 240 records waiting per column (PR-2) | none, every event complete and in order | FIFO levels 16, 6 of 6 events equal | `make pix-test` (test_pix_review test_pr2_backpressure_many_records) |
 | Tag reuse with every tag held (PR-3) | no event lost, merged or repeated | tag 0 reused with TRIG_LOST while 31 tags waited, all events equal | `make pix-test` (test_pix_review test_pr3_all_tags_held_then_reuse) |
 | Triggers in the first L strobes after reset from random state (PR-4) | BCID 0, no flags | 86 triggers, all BCID 0 with no flags | `make pix-test` (test_pix_review test_pr4_triggers_after_reset) |
@@ -460,6 +457,7 @@ RTL before the last timing fixes of the core, region, column and builder, and
 | Full regions under backpressure | every event within the model's slot-hold bounds | 87 events, 46 equal and 41 within the bounds, none differing | `make pix-test` (test_pix_dense) |
 | PSLVERR rows of the register map | refused, no effect | 9 rows, 61 of 61 accesses | `make pix-test` (test_pix_regs) |
 | Mask words written and read back | equal | 520 reads, none wrong, 10 wait states each | `make pix-test` (test_pix_modes) |
+| Line, branch and cover-point coverage of rtl/pix under Verilator, same testbenches, random start state, target runs left out | 90 %, 90 %, every point | 100 % of lines (275 of 275), 99.7 % of branches (357 of 358), 27 of 27 cover points, no exclusions | `make pix-coverage` |
 | Tag pointers at 4 and 8 tags: no tag reused while held, open never ahead of allocation, release in order | proved | proved unbounded (k-induction, depth 6) | `make pix-formal` |
 | Column credit loop and FIFO at depths 2, 4 and 16: no overflow, order kept, nothing lost or duplicated | proved | proved unbounded (k-induction, depth 8) | `make pix-formal` |
 | Region slot allocation: lowest free slot, one slot of a tag, no slot lost or doubled | proved | proved unbounded (k-induction, depth 2) | `make pix-formal` |
@@ -478,11 +476,10 @@ gate-level runs and timing closure are not done, and the misses below stand.
 | Issue | Reason |
 |---|---|
 | `make pix-synth` misses the clock before repair | after two rounds of RTL fixes on the failing paths (the core's tag table and read pointer, the column's work queue, the builder's column selects, the region's slot enables and the fan-out of the broadcast registers, which the synthesis merged across cores), 31 endpoints of one core's skid queue write miss by up to 78.9 ps, −1,622.7 ps in all. The path runs from the grant register through the OR of 16 grants to the write enables of the queue. Registering the push and one-hot entry enables is the next fix. The first synthesis had missed by 152.8 ps over 308 endpoints |
-| The block's share of CI exceeds 30 minutes on two cores | the simulator runs the full matrix at 149 to 161 cycles per processor second with the testbench attached, so the three 20,000-crossing target cases alone take about 75 minutes of one core, and the whole of `make pix-ci` about two hours |
 | The HIT_LOST check of the loss target had nothing to check | no lost hit of that run fell in a triggered crossing. The flag is checked in test_pix_dense (72 events with HIT_LOST) and test_pix_review (PR-4) |
 | Where a full region loses a hit while triggered records wait, the events are checked against two predictions | a triggered slot is freed when the column reader takes its record, which the ports do not show, so the model gives one event for a slot freed at acceptance and one for a slot held until the trailer, and the testbench accepts either (41 of 87 events of test_pix_dense). An event that neither predicts fails |
 | The event latency bounds of section 7.2 of the pixel datasheet are not checked by any test | they were derived from the RTL, and a directed simulation outside the test suite at L = 16 and 40 met them without exceeding any. No make target measures them |
 | Wrap-around of the tick, BCID and L1ID is not reached at the top level | the runs are shorter than 512, 4,096 and 65,536 crossings with a trigger each |
 | Counter saturation is tested only in the counter bench, and irq is compared only after the model settles | the 32-bit counters cannot saturate in a simulation, so dv/pix/unit/regs_counter runs the counter at 10 bits |
-| Coverage of rtl/pix is not part of CI | `make pix-coverage` (the same testbenches under Verilator, regions kept as modules, the region and register checkers left out of that build, the target runs left out) gave 100 % of lines (273 of 273), 99.7 % of branches (353 of 354) and 27 of 27 cover points, but on the RTL before the last timing fixes, and it has not been run again on the final RTL, so it stays out of `make pix-ci` |
+| Coverage of rtl/pix is not part of CI | `make pix-coverage` passes on the current RTL (measured results), but it is not in `make pix-ci`. It takes about 17 minutes of one core, and the two-core rehearsal of `.ci/run` that gave 80 minutes was made without it |
 | The block is not laid out | layout, the gate-level runs and the release checks of the other two blocks are still to be done for this block |
