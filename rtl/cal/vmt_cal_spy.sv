@@ -538,18 +538,31 @@ module vmt_cal_spy
   // Buffer fills
   // ==========================================================================
   // An input row read fills the buffer in the cycle after the command, the
-  // towers from the macro that was read.
-  logic [              1:0] cmd_flags;
+  // towers from the macro that was read. Its flags are taken in the command
+  // cycle to keep the wide flag select off the buffer's load path. No flag
+  // write lands in between, because a command is refused while a row is
+  // written and no command follows another in the next cycle.
+  logic [              1:0] cmd_new_flags;
+  logic [              1:0] cmd_flags_q;
   logic [CAL_LANE_BITS-1:0] cmd_towers;
 
   always_comb begin
-    cmd_flags  = '0;
-    cmd_towers = '0;
+    cmd_new_flags = '0;
     for (int lane = 0; lane < CAL_LANES; lane++) begin
-      if (cmd_q.lane == CAL_LANE_IDX_W'(lane)) begin
-        cmd_flags = flags_q[cmd_row][lane];
+      if (cmd_new.lane == CAL_LANE_IDX_W'(lane)) begin
+        cmd_new_flags = flags_q[cmd_new_row][lane];
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_in_go) begin
+      cmd_flags_q <= cmd_new_flags;
+    end
+  end
+
+  always_comb begin
+    cmd_towers = '0;
     for (int macro = 0; macro < IN_MACROS; macro++) begin
       if (cmd_macro_q == MACRO_IDX_W'(macro)) begin
         cmd_towers = in_rdata[macro];
@@ -570,7 +583,7 @@ module vmt_cal_spy
         for (int word = 0; word < TOWER_WORDS; word++) begin
           buf_q[word] <= cmd_towers[word*WORD_W+:WORD_W];
         end
-        buf_q[BUF_FLAGS]  <= WORD_W'(cmd_flags);
+        buf_q[BUF_FLAGS]  <= WORD_W'(cmd_flags_q);
         buf_q[BUF_STATUS] <= WORD_W'(status_q[cmd_row]);
         for (int word = BUF_STATUS + 1; word < CAL_SPY_BUF_WORDS; word++) begin
           buf_q[word] <= '0;

@@ -283,9 +283,9 @@ targets are those of the block's specification.
 | Crossings lost per recovery in the same run | at most 128 | at most 127 (mean 64.6) | `make cal-test` (same test) |
 | Jets from deposits confined to one tower block, equal blocks, shared towers, saturated and halo neighbours (CR-11) | every case as the model and the datasheet rule | 5 of 5 tests, 48 directed cases and 400 random crossings | `make cal-test` (test_cal_jets) |
 | Spy command writes at the edges of every busy window | PSLVERR and effect as the model | 45 of 45 commands in 5 tests | `make cal-test` (test_cal_spy_window) |
-| Worst slack at 2,500 ps, slow corner, ideal clock, before repair, and total negative slack | not negative | −90.7 ps (u_spy.in_cmd_read_q to u_spy.buf_q[256]), −169.0 ps over 2 endpoints, not met (known issues). Every other unit is at +208.6 ps or more | `make cal-synth` |
-| Slack at 2,500 ps, slow corner, layout estimate after repair | not negative | +15 ps (u_regs.apb_sel_q to prdata[11]) | `make cal-synth` |
-| Cells, registers, area | | 380,707 cells, 108,754 registers, 75,190 um2 | `make cal-synth` |
+| Worst slack at 2,500 ps, slow corner, ideal clock, before repair, and total negative slack | not negative | +233.5 ps (e/γ sorter merge into its pair register), total negative slack 0 ps. The spy unit is at +278.8 ps | `make cal-synth` |
+| Slack at 2,500 ps, slow corner, layout estimate after repair | not negative | +10 ps (u_regs.apb_sel_q to prdata[20]) | `make cal-synth` |
+| Cells, registers, area | | 381,412 cells, 108,756 registers, 75,210 um2 | `make cal-synth` |
 | Synthesized netlist against the model, 50 random crossings from unknown state | pass | pass, 58 frames, 1,040 cycles | `make cal-gl-top` |
 | Control outputs known after reset from unknown state, 2,000 cycles | all known | all known, 10 APB transfers | `make cal-gl-reset` |
 | Line coverage of rtl/cal/ under Verilator, same testbenches, random start state | 90 % | 99.2 % (384 of 387), no exclusions | `make cal-coverage` |
@@ -321,7 +321,7 @@ after routing, in ps, and every net is routed in every unit that finished.
 | Unit | Parameters | Cells after synthesis | Cells | Area (um2) | Setup WC | Setup BC | Hold WC | Hold BC | Recovery WC | Recovery BC | Removal WC | Removal BC | Router DRC | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | vmt_cal_regs | full size | 8,563 | 10,964 | 1,616 | +1,005.3 | +1,274.4 | +18.5 | +19.7 | +1,865.4 | +2,076.9 | +78.0 | +60.3 | 0 | proved |
-| vmt_cal_spy | full size, die 270 um | 44,397 | 72,126 | 25,514 | +720.4 | +1,089.5 | +28.4 | +16.0 | +1,129.7 | +1,586.4 | +388.3 | +218.5 | 0 | proved |
+| vmt_cal_spy | full size, die 270 um | 45,659 | 73,164 | 25,579 | +646.3 | +1,057.7 | +21.1 | +13.8 | +1,282.3 | +1,632.7 | +231.9 | +141.2 | 0 | proved |
 | vmt_cal_frame | full size | 4,745 | 6,450 | 4,087 | +1,567.5 | +1,761.0 | +38.1 | +15.0 | +1,988.7 | +2,141.4 | +58.3 | +54.2 | 0 | proved |
 | vmt_cal_sums | full size | 5,906 | 7,519 | 1,096 | +953.6 | +1,555.5 | +32.2 | +10.0 | +2,028.7 | +2,162.8 | +57.2 | +49.9 | 0 | proved |
 | vmt_cal_sort (e/γ) | INPUTS = 32, KEY_W = 10, POS_W = 8, DATA_W = 2 | 15,687 | 16,774 | 2,196 | +1,039.8 | +1,507.0 | +20.4 | +11.0 | +2,076.6 | +2,183.9 | +84.0 | +63.3 | 0 | proved |
@@ -337,26 +337,27 @@ given against the propagated clock at one of the unit's own registers
 (`-reference_pin` in syn/vmt_cal_top.sdc), so that they follow the unit's
 clock tree at each corner. The cells added over synthesis are mostly the
 flow's buffer on every port (25,504 in the grid, 18,741 in the spy) and hold
-buffers (1,210 in the grid and 1,484 in the spy). Every copy of the alignment unit's lane FIFO takes the sizes that the worst
+buffers (1,210 in the grid and 2,212 in the spy). Every copy of the alignment unit's lane FIFO takes the sizes that the worst
 copy needs. The muon processor's constraints and flow are unchanged, so its
 units were not laid out again.
 
 ### Release
 
-`make cal-synth` fails, because two endpoints of the spy unit have negative
-slack before repair (known issues). The block's other release checks pass:
-`make cal-ci`, `make cal-gl-top`, `make cal-gl-reset`, and `make cal-pnr`
-with every unit routed, no DRC, no negative setup, hold, recovery or removal
-slack at WC and BC, and every routed netlist proved. The block is not yet
-declared at release 1.0, because of the synthesis miss.
+The block's release checks pass: `make cal-ci`, `make cal-synth` with no
+negative slack before repair, `make cal-gl-top`, `make cal-gl-reset`, and
+`make cal-pnr` with every unit routed, no DRC, no negative setup, hold,
+recovery or removal slack at WC and BC, and every routed netlist proved. The
+block is not yet declared at release 1.0, because the reset port of its unit
+layouts is timed against one virtual clock for both corners, and its APB
+read data and part of its PSLVERR are not driven from flops (known issues).
 
 ### Known issues
 
 | Issue | Reason |
 |---|---|
-| `make cal-synth` misses the clock before repair | u_spy.buf_q[256] and u_spy.buf_q[257] have −90.7 ps and −78.2 ps (−169.0 ps in total) on the select path from u_spy.in_cmd_read_q, with no waiver, so the target fails. The spy unit's own layout meets setup after repair (`make cal-pnr-spy`) |
-| The layout estimate after repair is close to the limit | `make cal-synth` gives +15 ps after repair on the register file's read data path (u_regs.apb_sel_q to prdata[11]), and single endpoints moved by up to about 500 ps between runs of unchanged logic |
+| The layout estimate after repair is close to the limit | `make cal-synth` gives +10 ps after repair on the register file's read data path (u_regs.apb_sel_q to prdata[20]), and single endpoints moved by up to about 500 ps between runs of unchanged logic |
 | The reset port of a unit layout is still timed against the virtual clock | syn/vmt_reset.sdc, which the muon processor's layouts share, gives rst_n one latency for both corners. Removal at the fast corner is met by hold buffers on the reset net (about 28 in series in the spy). Changing the shared file would mean laying out every muon unit again |
+| prdata and pslverr are not driven from flops | prdata is the register select of the access applied to the current register values, and the PSLVERR of a static table write is judged against IDLE in the access cycle, so both pass through logic after the register file's flops (u_regs.apb_sel_q to prdata[20] is the latest path of the layout estimate). pready is a flop |
 | Hold margins of the alignment unit are thin | +33.0 ps at WC and +21.5 ps at BC after routing (`make cal-pnr-align`) |
 | The grid flops load in every cycle without a shift | this keeps the late pop decision off the select of 14,976 flops at 400 MHz, at the cost of more flop activity between crossings |
 | Some busy window edges are probed only near the edge | a freeze set or cleared by a CTRL write can be probed three cycles from its access cycle only, because the cycles next to it are the setup cycles of APB transfers, and the first cycle of the row write, injection read and recorded frame windows always lies inside a spy or injection window |
