@@ -9,7 +9,7 @@ import cocotb
 
 from cal_env import (CROSSING, EG_LOST, FLAG_NAMES, JET_LOST, SATURATED, SYNC, Env, Regs,
                      bring_up, decode_frame, spread_phases)
-from cal_towers import random_plan
+from cal_towers import NUM_LANES, Towers, lane_words, random_plan
 
 # offset, writable bits, datasheet reset value
 SHADOW = ((Regs.MODE, 0x30, 0), (Regs.LATENCY, 0x1FF, 200), (Regs.RESTART_ID, 0x7F, 0),
@@ -24,6 +24,11 @@ COUNTERS = (Regs.CNT_FRAMES, Regs.CNT_SYNC, Regs.CNT_RECOVERY, Regs.CNT_SATURATE
 UNMAPPED = (0x014, 0x01C, 0x038, 0x03C, 0x044, 0x04C, 0x054, 0x05C, 0x074, 0x07C, 0x100 + 0x1C,
             0x1FC, 0x248, 0x300, 0x7FFC, 0x8030, 0x8044, 0x8100, 0xFFFC)
 MISALIGNED = (0x001, 0x006, 0x043, 0x049, 0x202, 0x8041)
+
+# STATUS fields: name, shift, mask
+STATUS_FIELDS = (('READING', 0, 0x1), ('HUNTING', 1, 0x1), ('COMMIT_PENDING', 2, 0x1),
+                 ('IDLE', 4, 0x1), ('ACTIVE_BANK', 5, 0x1), ('INJECTING', 6, 0x1),
+                 ('SPY_FROZEN', 7, 0x1), ('LAST_ID', 8, 0x7F))
 
 
 async def started(dut, seed):
@@ -203,6 +208,118 @@ async def test_status_timing(dut):
                 for offset, read, want in values]
         env.log.info('%s, reads at access cycle:value/expected %s' % (name, ' '.join(text)))
     env.assert_clean()
+
+
+def active_bank(status):
+    return int(bool(status & Regs.STATUS_ACTIVE_BANK))
+
+
+def status_differences(seen, expected):
+    names = [name for name, shift, mask in STATUS_FIELDS
+             if (seen >> shift) & mask != (expected >> shift) & mask]
+    fields = sum(mask << shift for _, shift, mask in STATUS_FIELDS)
+    if (seen ^ expected) & ~fields:
+        names.append('reserved bits')
+    return names
+
+
+async def fill_input_rows(env, seed, rows):
+    rng = random.Random(seed)
+    towers = Towers(seed, random_plan(full=0.1, empty=0.1, busy=0.4))
+    for row in range(rows):
+        words = lane_words(towers.grid(row))
+        for lane in range(NUM_LANES):
+            word = words[lane] | (rng.getrandbits(2) << 256)
+            for k in range(8):
+                await env.write(Regs.SPY_BUF(k), (word >> (32 * k)) & 0xFFFFFFFF)
+            await env.write(Regs.SPY_BUF(8), word >> 256)
+            item = await env.write(Regs.SPY_CMD, Regs.SPY_WRITE | row | (lane << 8), check=False)
+            if item['slverr']:
+                env.error('input row %d lane %d write refused' % (row, lane))
+
+
+async def commit_without_enable(env, variant, access, mode):
+    """CTRL = COMMIT with ENABLE clear in cycle access, and STATUS around it.
+
+    Gives a description of the read at access + 2 when it shows no commit or
+    differs from the model, and None otherwise.
+    """
+    before = cocotb.start_soon(env.access_at(access - 2, False, Regs.STATUS))
+    applied = cocotb.start_soon(env.access_at(access + 2, False, Regs.STATUS, check=False))
+    later = [cocotb.start_soon(env.access_at(access + offset, False, Regs.STATUS))
+             for offset in (4, 6)]
+    env.ctrl &= ~Regs.CTRL_ENABLE
+    await env.access_at(access, True, Regs.CTRL, env.ctrl | Regs.CTRL_COMMIT)
+    before = await before
+    applied = await applied
+    later = [await read for read in later]
+
+    # the stimulus reached its state, and the model shows the commit at access + 2
+    old_bank = active_bank(before['expected'][1])
+    if not before['expected'][1] & mode:
+        env.error('model: STATUS 0x%04x at a - 2, not %s' % (before['expected'][1], variant))
+    seen, expected = applied['rdata'], applied['expected'][1]
+    if expected & Regs.STATUS_COMMIT_PENDING or active_bank(expected) == old_bank:
+        env.error('model: %s: STATUS 0x%04x at a + 2 shows no commit' % (variant, expected))
+
+    values = ['a%+d 0x%04x/0x%04x' % (read['cycle'] - access, read['rdata'] or 0,
+                                       read['expected'][1])
+              for read in [before, applied] + later]
+    env.log.info('%s: COMMIT with ENABLE clear at %d, STATUS seen/expected %s'
+                 % (variant, access, ' '.join(values)))
+
+    shows_commit = (seen is not None and not seen & Regs.STATUS_COMMIT_PENDING
+                    and active_bank(seen) != old_bank)
+    if shows_commit and seen == expected:
+        return None
+    if seen is None:
+        return ('%s, STATUS at a + 2 (cycle %d) reads an unknown value, expected 0x%04x'
+                % (variant, applied['cycle'], expected))
+    return ('%s, STATUS at a + 2 (cycle %d) reads 0x%04x, expected 0x%04x, differing in %s'
+            % (variant, applied['cycle'], seen, expected,
+               ', '.join(status_differences(seen, expected))))
+
+
+@cocotb.test()
+async def test_commit_with_enable_clear(dut):
+    """CTRL = COMMIT with ENABLE clear while reading, hunting and injecting."""
+    env = await bring_up(dut, 6302, latency=100)
+    missed = []
+
+    # reading
+    await env.wait_frames(4)
+    await env.program({'EG_SEED': 41})
+    access = env.model.next_pop + CROSSING + 3
+    missed.append(await commit_without_enable(env, 'reading', access, Regs.STATUS_READING))
+    await env.wait_idle()
+
+    # hunting for a first start
+    await env.program({'EG_SEED': 42})
+    item = await env.enable(True)
+    access = item['cycle'] + 20
+    missed.append(await commit_without_enable(env, 'hunting', access, Regs.STATUS_HUNTING))
+    await env.wait_idle()
+
+    # Injecting, entered from idle. Rows 0 and 1 are injected and row 2 is
+    # fetched before ENABLE clears, so four written rows are enough.
+    await fill_input_rows(env, 6303, 4)
+    await env.commit({'MODE': Regs.OP_INJECT})
+    await env.wait_commit()
+    await env.program({'EG_SEED': 43})
+    await env.enable(True)
+    await env.cycles(2)
+    access = env.model.next_pop + CROSSING + 3
+    missed.append(await commit_without_enable(env, 'injecting', access,
+                                              Regs.STATUS_INJECTING))
+    await env.wait_idle()
+    env.assert_clean()
+
+    # Raised as a plain AssertionError, so that the assertion rewriter adds no
+    # detail and dv/cal/known_issues.txt can match the whole message.
+    missed = [text for text in missed if text]
+    if missed:
+        raise AssertionError('commit with ENABLE clear not applied in a + 1: %s'
+                             % '; '.join(missed))
 
 
 # =============================================================================

@@ -348,8 +348,9 @@ negative slack before repair, `make cal-gl-top`, `make cal-gl-reset`, and
 `make cal-pnr` with every unit routed, no DRC, no negative setup, hold,
 recovery or removal slack at WC and BC, and every routed netlist proved. The
 block is not yet declared at release 1.0, because the reset port of its unit
-layouts is timed against one virtual clock for both corners, and its APB
-read data and part of its PSLVERR are not driven from flops (known issues).
+layouts is timed against one virtual clock for both corners, its APB read
+data and part of its PSLVERR are not driven from flops, and a commit written
+with ENABLE clear applies late (known issues).
 
 ### Known issues
 
@@ -358,6 +359,7 @@ read data and part of its PSLVERR are not driven from flops (known issues).
 | The layout estimate after repair is close to the limit | `make cal-synth` gives +10 ps after repair on the register file's read data path (u_regs.apb_sel_q to prdata[20]), and single endpoints moved by up to about 500 ps between runs of unchanged logic |
 | The reset port of a unit layout is still timed against the virtual clock | syn/vmt_reset.sdc, which the muon processor's layouts share, gives rst_n one latency for both corners. Removal at the fast corner is met by hold buffers on the reset net (about 28 in series in the spy). Changing the shared file would mean laying out every muon unit again |
 | prdata and pslverr are not driven from flops | prdata is the register select of the access applied to the current register values, and the PSLVERR of a static table write is judged against IDLE in the access cycle, so both pass through logic after the register file's flops (u_regs.apb_sel_q to prdata[20] is the latest path of the layout estimate). pready is a flop |
+| A COMMIT written with ENABLE clear while reading or injecting applies one or two cycles late | sections 4.5 and 10 of the datasheet and the model apply it in cycle a + 1 of its access cycle a, but STATUS at a + 2 still shows COMMIT_PENDING and the old ACTIVE_BANK, and agrees from a + 4 on. While hunting it applies in time. test_cal_regs test_commit_with_enable_clear fails for this reason and is listed in dv/cal/known_issues.txt. The RTL is not mended |
 | Hold margins of the alignment unit are thin | +33.0 ps at WC and +21.5 ps at BC after routing (`make cal-pnr-align`) |
 | The grid flops load in every cycle without a shift | this keeps the late pop decision off the select of 14,976 flops at 400 MHz, at the cost of more flop activity between crossings |
 | Some busy window edges are probed only near the edge | a freeze set or cleared by a CTRL write can be probed three cycles from its access cycle only, because the cycles next to it are the setup cycles of APB transfers, and the first cycle of the row write, injection read and recorded frame windows always lies inside a spy or injection window |
