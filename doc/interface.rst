@@ -711,6 +711,13 @@ that is pending then applies to the first pop after r that meets the rule
 above, or, when the restart is blocked or ENABLE is cleared, by the rule for
 stopped reading once the wait has ended.
 
+Injection counts as reading from the cycle after the counter loads
+RESTART_ID (section 4.5), as STATUS.READING shows. A commit or pT swap that is
+pending in the wait before the first injected pop therefore applies to that
+pop, or to a later one, by the rule for reading, and never in the cycle of a
+pop. In the cycle in which the counter loads RESTART_ID reading is still
+stopped, and a commit can apply there by the rule for stopped reading.
+
 A commit and the start of a recovery may meet at one pop: the commit applies
 to that pop whatever its sync result.
 

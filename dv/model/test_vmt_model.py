@@ -336,6 +336,99 @@ def test_commit_applies_to_first_pop_after_two_cycles():
     assert all(x.cfg.threshold != 9 for x in tagged if x.t < first_new.t)
 
 
+
+def test_commit_waits_out_the_restart_wait():
+    bench = Bench(seed=24, plan=lambda n: {'empty': True})
+    model = bench.model
+    enable(bench)
+    bench.run_until(lambda: model.state == 'wait')
+    restart = model.restart_pop
+    old = model.active
+
+    # COMMIT in the first cycle of the wait applies to the pop after the restart pop
+    bench.write('CTRL', 3)
+    run_to(bench, restart)
+    assert model.crossings[-1].t == restart and model.crossings[-1].bank == old
+    assert model.commit_at == restart - 3
+    run_to(bench, restart + 10)
+    assert model.crossings[-1].bank == 1 - old and model.commit_at is None
+
+
+# =============================================================================
+# Commit and pT swap at an injected start
+# =============================================================================
+
+def inject_bench(**bank):
+    """Idle with OPMODE inject in the active bank and ENABLE clear."""
+    bench = Bench(seed=23, plan=lambda n: {'empty': True})
+    bench.write('MODE', 0x20)
+    for name, value in bank.items():
+        bench.write(name.upper(), value)
+    bench.write('CTRL', 2)
+    bench.run(10)
+    return bench
+
+
+def access(bench, addr, value):
+    """Write set up in the current cycle and taken in the next; returns PSLVERR."""
+    model = bench.model
+    model.cycle = bench.cycle + 1
+    refused, _ = model.apb_access(True, REG[addr] if isinstance(addr, str) else addr, value)
+    bench.step()
+    return refused
+
+
+def test_commit_applies_in_injection_entry_cycle():
+    bench = inject_bench(restart_id=5)
+    model = bench.model
+    assert model.cfg.opmode == 2 and model.cfg.restart_id == 5
+    bench.write('RESTART_ID', 40)
+    bench.write('PT_THRESHOLD', 9)
+    bench.run(4)
+
+    # ENABLE and COMMIT in access cycle a, entry in a + 1 with reading still stopped
+    assert not access(bench, 'CTRL', 3)
+    enabled = bench.cycle
+    bench.step()
+    assert model.state == 'inject' and model.counter == 4
+    assert model.commit_at is None and model.cfg.restart_id == 40
+    assert model.next_pop == enabled + 11
+
+    # no commit is pending in the wait, so a shadow write is taken
+    assert not access(bench, 'PT_THRESHOLD', 3)
+    run_to(bench, enabled + 12)
+    first = model.crossings[0]
+    assert (first.t, first.ident, first.injected) == (enabled + 11, 5, True)
+    assert first.cfg.threshold == 9 and first.cfg.restart_id == 40
+
+
+@pytest.mark.parametrize('offset', [-1, -7])
+def test_lut_swap_pending_at_first_injected_pop(offset):
+    bench = inject_bench()
+    model = bench.model
+    old = model.lut_active
+    assert not access(bench, 'CTRL', 1)
+    pop = bench.cycle + 11
+    run_to(bench, pop + offset - 1)
+    assert not access(bench, 'CTRL', 5)
+    if offset < -2:
+        run_to(bench, pop - 5)
+        assert access(bench, 'PT_BASE', 0)
+    run_to(bench, pop + 1)
+    first = model.crossings[0]
+    assert first.t == pop
+
+    # a swap written in the access cycle before the pop waits for the next pop
+    if offset == -1:
+        assert first.lut_bank == old and model.lut_swap_at is not None
+        assert access(bench, 'PT_BASE', 0)
+        run_to(bench, pop + 11)
+        assert model.crossings[1].lut_bank == 1 - old and model.lut_swap_at is None
+    else:
+        assert first.lut_bank == 1 - old and model.lut_swap_at is None
+        assert not access(bench, 'PT_BASE', 0)
+
+
 # =============================================================================
 # Lost crossings and recoveries
 # =============================================================================

@@ -229,6 +229,8 @@ class VmtModel:
         self.resync_pending = True
         self.last_release = -1
         self.restart_pop = None
+        self.wait_from = None
+        self.inject_entry = None
         self.last_pop = -100
         self.links_from = 0
 
@@ -507,9 +509,11 @@ class VmtModel:
         self.log('commit applied at cycle %d: %s' % (self.cycle, self.banks[standby]))
 
     def _stopped_commit(self, cycle):
-        if self.reading():
+        if self.reading() and cycle != self.inject_entry:
             return
-        if self.state == 'wait' and self.restart_pop == cycle + 1:
+        # none applies in the restart wait, after the cycle with every head a marker
+        # up to and including the restart pop
+        if (self.state == 'wait' and cycle > self.wait_from) or cycle == self.restart_pop:
             return
         if self._commit_ready(self.commit_at, 'bank', 1 - self.active, cycle, False):
             self._apply_commit()
@@ -573,6 +577,9 @@ class VmtModel:
 
     def _inject_from_stop(self, cycle):
         # first cycle with ENABLE and OPMODE inject both in force; the pop is ten later
+        # Reading is still stopped in this cycle, so a commit may apply in it, but not
+        # on an entry from the restart wait, where no commit applies.
+        self.inject_entry = cycle if self.state != 'wait' else None
         self._clear_fifos()
         self.state = 'inject'
         self.counter = (self.cfg.restart_id - 1) % NUM_IDS
@@ -587,6 +594,7 @@ class VmtModel:
     def _stop(self):
         self.state = 'idle'
         self.next_pop = None
+        self.restart_pop = None
         self.enable_at = None
         self.disable_at = None
         self._clear_fifos()
@@ -605,6 +613,7 @@ class VmtModel:
         restart_id = self.cfg.restart_id
         if all(f and is_marker(f[0], restart_id) for f in self.fifos):
             self.state = 'wait'
+            self.wait_from = cycle
             # pops stay at least one crossing apart
             self.restart_pop = max(cycle + START_WAIT - 1, self.last_pop + 10)
             return
@@ -619,7 +628,6 @@ class VmtModel:
                 fifo.popleft()
 
     def _restart(self, cycle):
-        self._commit_at_pop(cycle)
         restart_id = self.cfg.restart_id
         blocked = False
         for k in range(RESTART_WINDOW):
