@@ -135,3 +135,22 @@ plan in the same way before the RTL was changed, and the table keeps them.
           request in the cycle its crossing closes.                  cycle ahead, and the output register loads
                                                                      only a request whose crossing stays open.
    =====  ===============================================  ========  ==============================================  ==============================
+
+5 Release findings
+==================
+
+A directed simulation after release 1.0 found the case below. The datasheet
+states the rule, the RTL follows it, and the case is a test.
+
+.. table:: Release findings
+
+   =====  ===============================================  ========  ==============================================  ==============================
+   Id     Failing case                                     Severity  Fix                                             Covered by
+   =====  ===============================================  ========  ==============================================  ==============================
+   RF-1   A LUT_SWAP pending at the first injected pop     high      Injection counts as reading from the cycle      test_lut_swap_*,
+          applied in the pop's own cycle, so the crossing            after its entry, so no commit or pT swap        test_commit_before_first_*,
+          kept the old pT bank, which then looked idle               applies in a pop's cycle (section 11).          test_commit_in_injection_wait,
+          for one cycle. A pT write set up in the cycle              Assertions a_no_commit_at_pop and               test_commit_with_enable_*
+          after the pop was accepted and changed that                a_tags_active_after_pop
+          crossing's pT. COMMIT behaved the same way.
+   =====  ===============================================  ========  ==============================================  ==============================

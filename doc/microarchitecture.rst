@@ -55,8 +55,8 @@ follow the convention of the interface datasheet (section 1.1).
                               valid in that cycle; not raised for discarded
                               crossings
    align_regs_commit_ok       high in cycle t − 1 before every pop t, and in
-                              every cycle while reading is stopped and no pop
-                              follows in the next cycle
+                              every cycle while idle or hunting; never in the
+                              restart wait or in a pop's own cycle
    regs_all_active_bank       value in cycle t tags the crossing popped in t
    align_spy_inj_req          pulse in cycle p with align_spy_inj_id; the spy
                               holds spy_align_inj_hits for that row stable

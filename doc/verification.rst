@@ -286,6 +286,36 @@ Further alignment and capacity cases are covered by the following tests.
                                            ahead
    ======================================  =============================================
 
+The commit and pT swap rules around the first injected pop and the restart
+wait (section 11 of the interface datasheet) are covered by the following
+tests. Each checks the PSLVERR of the named accesses and the pT values or
+decision bit of the crossings against the bank contents.
+
+.. table:: Commit and pT swap tests
+
+   ========================================  ===========================================
+   Test                                      Check
+   ========================================  ===========================================
+   test_lut_swap_before_first_injected_pop   LUT_SWAP in the cycle before the first
+                                             injected pop waits for the next pop, a pT
+                                             write set up after the pop is refused, and
+                                             the crossing keeps the old pT bank
+   test_lut_swap_in_injection_wait           LUT_SWAP in the wait applies to the first
+                                             injected pop, a pT write in the wait is
+                                             refused, one after the pop reaches the
+                                             next crossing after a second swap
+   test_commit_before_first_injected_pop     COMMIT in the cycle before the first
+                                             injected pop applies to the next pop, a
+                                             shadow write after the pop is refused
+   test_commit_in_injection_wait             COMMIT in the wait applies to the first
+                                             injected pop
+   test_commit_with_enable_into_injection    ENABLE and COMMIT in one write from idle,
+                                             the commit applies in the entry cycle and
+                                             the counter loads the old RESTART_ID
+   test_commit_in_restart_wait               COMMIT in the restart wait applies to the
+                                             pop after the restart pop
+   ========================================  ===========================================
+
 4.4 Targets
 -----------
 

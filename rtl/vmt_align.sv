@@ -85,8 +85,6 @@ module vmt_align
   logic         [   WAIT_W-1:0] wait_d;
   logic         [     ID_W-1:0] id_q;
   logic         [     ID_W-1:0] id_d;
-  logic                         inject_first_q;
-  logic                         inject_first_d;
   logic                         resync_q;
   logic                         resync_d;
   logic                         recovery_q;
@@ -111,7 +109,7 @@ module vmt_align
   assign in_wait   = (state_q == ST_WAIT);
   assign in_read   = (state_q == ST_READ);
   assign in_inject = (state_q == ST_INJECT);
-  assign stopped   = in_idle || in_hunt || in_wait || (in_inject && inject_first_q);
+  assign stopped   = in_idle || in_hunt || in_wait;
 
   // ==========================================================================
   // Lane FIFOs
@@ -367,13 +365,12 @@ module vmt_align
   assign inject_next = xing_pop && enable && inject_mode;
 
   always_comb begin
-    state_d        = state_q;
-    phase_d        = phase_q;
-    wait_d         = wait_q;
-    id_d           = id_q;
-    inject_first_d = inject_first_q;
-    recovery_d     = recovery_q;
-    resync_d       = resync_q;
+    state_d    = state_q;
+    phase_d    = phase_q;
+    wait_d     = wait_q;
+    id_d       = id_q;
+    recovery_d = recovery_q;
+    resync_d   = resync_q;
 
     // cadence
     if (phase_q == PHASE_LAST) begin
@@ -413,19 +410,17 @@ module vmt_align
 
     // injection from a stop
     if (inject_entry) begin
-      state_d        = ST_INJECT;
-      phase_d        = '0;
-      id_d           = restart_id;
-      inject_first_d = 1'b1;
-      recovery_d     = 1'b0;
-      resync_d       = 1'b1;
+      state_d    = ST_INJECT;
+      phase_d    = '0;
+      id_d       = restart_id;
+      recovery_d = 1'b0;
+      resync_d   = 1'b1;
     end
 
     // decision after a crossing pop
     if (xing_pop) begin
-      id_d           = xing_id + ID_W'(1);
-      phase_d        = '0;
-      inject_first_d = 1'b0;
+      id_d    = xing_id + ID_W'(1);
+      phase_d = '0;
       if (!enable) begin
         state_d = ST_IDLE;
       end else if (inject_mode) begin
@@ -451,21 +446,19 @@ module vmt_align
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q        <= ST_IDLE;
-      phase_q        <= '0;
-      wait_q         <= '0;
-      id_q           <= '0;
-      inject_first_q <= 1'b0;
-      recovery_q     <= 1'b0;
-      resync_q       <= 1'b0;
+      state_q    <= ST_IDLE;
+      phase_q    <= '0;
+      wait_q     <= '0;
+      id_q       <= '0;
+      recovery_q <= 1'b0;
+      resync_q   <= 1'b0;
     end else begin
-      state_q        <= state_d;
-      phase_q        <= phase_d;
-      wait_q         <= wait_d;
-      id_q           <= id_d;
-      inject_first_q <= inject_first_d;
-      recovery_q     <= recovery_d;
-      resync_q       <= resync_d;
+      state_q    <= state_d;
+      phase_q    <= phase_d;
+      wait_q     <= wait_d;
+      id_q       <= id_d;
+      recovery_q <= recovery_d;
+      resync_q   <= resync_d;
     end
   end
 
@@ -587,6 +580,9 @@ module vmt_align
   // ==========================================================================
   // No commit lands in the wait before a restart pop, because the restart
   // window was built from the RESTART_ID in force when the wait began.
+  // Injection counts as reading from the cycle after its entry, so that no
+  // bank flips after a pop's own cycle, before the decision unit counts that
+  // crossing in flight.
   assign align_regs_commit_ok = (stopped && !in_wait) || next_pop;
 
   logic                 status_reading_q;

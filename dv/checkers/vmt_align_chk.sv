@@ -17,6 +17,8 @@ module vmt_align_chk
 
     // configuration
     input cfg_bank_t [1:0] regs_align_cfg_bank,
+    input logic            regs_align_active_bank,
+    input logic            regs_align_active_lut_bank,
 
     // lane FIFOs
     input logic [NUM_LANES-1:0]                   fifo_write,
@@ -42,10 +44,7 @@ module vmt_align_chk
 
     // outputs
     input logic             align_all_xing_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // the pT bank tag has no rule of its own here
     input xing_t            align_all_xing,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic             align_spy_inj_req,
     input logic  [ID_W-1:0] align_spy_inj_id,
     input logic             align_regs_commit_ok,
@@ -141,6 +140,16 @@ module vmt_align_chk
   a_commit_only_at_boundary :
   assert property (@(posedge clk) disable iff (!rst_n)
       (align_regs_commit_ok && !stopped) |=> xing_pop);
+
+  a_no_commit_at_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) xing_pop |-> !align_regs_commit_ok);
+
+  // The decision unit counts a crossing in flight from the cycle after this
+  // one, so both of its banks must still be active here.
+  a_tags_active_after_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      align_all_xing_valid |-> (align_all_xing.bank == regs_align_active_bank) &&
+      (align_all_xing.lut_bank == regs_align_active_lut_bank));
 
   // ==========================================================================
   // Broadcast

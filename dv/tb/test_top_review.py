@@ -9,8 +9,9 @@ import cocotb
 
 import vmt_algo
 import vmt_geometry
-from vmt_env import bring_up
-from vmt_model import SYNC, TIMEOUT, MISSING, LATE, RESYNC, OP_INJECT
+from vmt_env import Env, bring_up
+from vmt_model import (SYNC, TIMEOUT, MISSING, LATE, RESYNC, OP_INJECT, Bank, unpack_decision,
+                       is_marker)
 from vmt_scenarios import (m2_neighbours_hit, seeds_with_m2_neighbours, directed_plan,
                            central_seeds, flagged, released)
 
@@ -615,4 +616,304 @@ async def test_silent_lane_and_counter_restart(dut):
     words = released(env)
     errors = [x for x in words if flagged(x, SYNC)]
     env.log.info('SYNC words at identifiers %s' % [x.ident for x in errors])
+    env.assert_clean()
+
+
+# =============================================================================
+# Commit and pT swap at the first injected pop
+# =============================================================================
+
+ALL_PADS = 0xFFFFFFFF
+INJECT_ROWS = 6
+ENABLE, COMMIT, LUT_SWAP = 1, 2, 4
+
+
+def own_sectors_fill(geom, seed):
+    """Event filler: every pad of the seed's own sectors and of its central M1 window."""
+    def fill(event, rng):
+        for station in ('M2', 'M3', 'M4', 'M5'):
+            event.add(station, seed, ALL_PADS)
+        for sector in geom.m1win[seed]:
+            if sector != 0xFF:
+                event.add('M1', sector, ALL_PADS)
+    return fill
+
+
+def own_sectors_pt(geom, seed, table):
+    """pt1, pt2 and the best track's pT index of the seed with every pad hit."""
+    cand = vmt_algo.Cand(seed, seed, seed, seed, vmt_algo.SIDE_CENTRAL)
+    window = dict(vmt_algo.m1_window(geom, cand))
+    pads = {'m1': [ALL_PADS if j in window else None for j in range(4)],
+            'm2': ALL_PADS, 'm3': 0xFFFF, 'm4': 0xFFFF, 'm5': 0xFFFF}
+    bank = Bank()
+    steps = [step for step in vmt_algo.track_detail(geom, cand, pads, bank.foi_x, bank.foi_y,
+                                                    table) if step['track']]
+    if not steps:
+        return None
+    values = sorted((step['pt'] for step in steps), reverse=True) + [0]
+    return values[0], values[1], max(steps, key=lambda step: step['pt'])['index']
+
+
+def with_pt_word(table, address, data):
+    table = list(table)
+    for k in range(4):
+        table[4 * address + k] = (data >> (8 * k)) & 0xFF
+    return table
+
+
+async def injection_bench(dut, seed, restart_id, muon_rows, rows=()):
+    """Idle with OPMODE inject and RESTART_ID in the active bank and pT bank 0 active.
+
+    The pT banks hold values in disjoint ranges, and input spy rows restart_id + k
+    for k in muon_rows hold one seed with M2 to M5 hit in its own sector.
+    """
+    geom = vmt_geometry.generate(random.Random(seed))
+    muon = next(s for s in range(224) if own_sectors_pt(geom, s, [1] * 4096))
+    env = Env(dut, seed, geometry=geom, round_trip=20, spread=4,
+              traffic_plan=lambda n: {'custom': own_sectors_fill(geom, muon)})
+    await env.start()
+    rng = random.Random(seed)
+    tables = ([rng.randrange(1, 128) for _ in range(4096)],
+              [rng.randrange(128, 255) for _ in range(4096)])
+    await env.setup(pt_table=tables[1])
+    await env.program_pt(tables[0])
+    await env.lut_swap()
+    await env.wait_commit_applied()
+    assert env.model.lut_active == 0 and not env.model.enable and not env.model.freeze
+
+    # input rows go in while the active bank is not inject, which holds the spy RAM
+    hits = sum(1 << (224 * station + muon) for station in range(4))
+    muon_ids = {(restart_id + k) % 128 for k in muon_rows}
+    for row in sorted({(restart_id + k) % 128 for k in range(INJECT_ROWS)} | set(rows)):
+        value = hits if row in muon_ids else 0
+        for k in range(env.regs.SPY_IN_WORDS):
+            await env.write(env.regs.SPY_BUF(k), (value >> (32 * k)) & 0xFFFFFFFF)
+        await env.write(env.regs.SPY_CMD, env.regs.SPY_CMD_WRITE | row)
+    await env.commit(mode=OP_INJECT << 4, restart_id=restart_id)
+    await env.wait_commit_applied()
+    cands = vmt_algo.identify(hits, geom, 0, 12)[0]
+    assert [(c.seed, c.m2, c.m4, c.m5, c.side) for c in cands] == [(muon, muon, muon, muon, 0)]
+    return env, geom, muon, tables
+
+
+async def timed_accesses(env, accesses):
+    """Accesses (access cycle, write, address, data), each set up in the cycle before."""
+    items = {}
+
+    def hook(cycle):
+        for access, write, addr, data in accesses:
+            if cycle == access - 1:
+                items[access] = env.apb.submit(write, addr, data)
+    env.cycle_hooks.append(hook)
+    await env.until(max(access for access, _, _, _ in accesses) + 1)
+    for item in items.values():
+        await item['done'].wait()
+    env.cycle_hooks.remove(hook)
+    for access, _, addr, _ in accesses:
+        item = items[access]
+        assert (item['setup'], item['cycle']) == (access - 1, access), \
+            'access to 0x%04x in cycle %d, wanted %d' % (addr, item['cycle'], access)
+    return items
+
+
+def refusal(items, access, refused, why):
+    """One access's PSLVERR as the rule gives it, which the model must predict too."""
+    item = items[access]
+    assert item['expected'][0] is not None and bool(item['expected'][0]) == refused, \
+        'model predicts pslverr %s for the %s' % (item['expected'][0], why)
+    assert bool(item['slverr']) == refused, 'pslverr %s for the %s' % (item['slverr'], why)
+
+
+async def stop_and_drain(env, last_pop):
+    """ENABLE clear after the crossings of interest, then every word out."""
+    await env.until(last_pop + 5)
+    await env.enable(False)
+    await env.drain()
+
+
+def word_at_pop(env, pop):
+    """The design's word of the crossing popped in cycle pop, which left at pop + L."""
+    found = [(cycle, word, crossing) for cycle, word, crossing in env.words if crossing.t == pop]
+    assert len(found) == 1, 'no word for the pop in cycle %d' % pop
+    cycle, word, crossing = found[0]
+    assert cycle == pop + crossing.cfg.latency
+    return unpack_decision(word)
+
+
+@cocotb.test()
+async def test_lut_swap_before_first_injected_pop(dut):
+    # LUT_SWAP in access cycle p - 1 waits for pop p + 10, so crossing R keeps
+    # bank 0 and a pT write set up in p + 1 is refused
+    restart_id = 37
+    env, geom, muon, tables = await injection_bench(dut, 540, restart_id, muon_rows=(0, 1))
+    regs = env.regs
+    old = own_sectors_pt(geom, muon, tables[0])
+    address = old[2] // 4
+    written = own_sectors_pt(geom, muon, with_pt_word(tables[0], address, ALL_PADS))
+    assert written[:2] != old[:2]
+
+    enable = env.cycle + 10
+    pop = enable + 11
+    items = await timed_accesses(env, [(enable, True, regs.CTRL, ENABLE),
+                                       (pop - 1, True, regs.CTRL, ENABLE | LUT_SWAP),
+                                       (pop + 2, True, regs.PT(address), ALL_PADS)])
+    await stop_and_drain(env, pop + 30)
+
+    refusal(items, pop + 2, True, 'pT write set up in the cycle after the first injected pop')
+    first = word_at_pop(env, pop)
+    second = word_at_pop(env, pop + 10)
+    env.log.info('crossing %d pT %d %d, bank 0 gives %s, the write would give %s'
+                 % (first['id'], first['pt1'], first['pt2'], old[:2], written[:2]))
+    assert first['id'] == restart_id and first['flags'] >> RESYNC & 1
+    assert (first['pt1'], first['pt2']) == old[:2] != written[:2]
+    assert (second['pt1'], second['pt2']) == own_sectors_pt(geom, muon, tables[1])[:2]
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_lut_swap_in_injection_wait(dut):
+    # LUT_SWAP in the wait applies to pop p, a pT write in the wait is refused, and
+    # one set up in p + 1 goes to bank 0, which the next swap brings to pop p + 10
+    restart_id = 100
+    env, geom, muon, tables = await injection_bench(dut, 541, restart_id, muon_rows=(0, 1))
+    regs = env.regs
+    swapped = own_sectors_pt(geom, muon, tables[1])
+    address = swapped[2] // 4
+    rewritten = with_pt_word(tables[0], address, ALL_PADS)
+
+    enable = env.cycle + 10
+    pop = enable + 11
+    items = await timed_accesses(env, [(enable, True, regs.CTRL, ENABLE),
+                                       (enable + 4, True, regs.CTRL, ENABLE | LUT_SWAP),
+                                       (enable + 7, True, regs.PT(address), 0),
+                                       (pop + 2, True, regs.PT(address), ALL_PADS),
+                                       (pop + 5, True, regs.CTRL, ENABLE | LUT_SWAP)])
+    await stop_and_drain(env, pop + 30)
+
+    refusal(items, enable + 7, True, 'pT write in the wait while LUT_SWAP_PENDING')
+    refusal(items, pop + 2, False, 'pT write to the standby bank 0 after the swap')
+    first = word_at_pop(env, pop)
+    second = word_at_pop(env, pop + 10)
+    assert first['id'] == restart_id
+    assert (first['pt1'], first['pt2']) == swapped[:2]
+    assert (second['pt1'], second['pt2']) == own_sectors_pt(geom, muon, rewritten)[:2]
+    assert second['pt1'] == 255
+    env.assert_clean()
+
+
+async def commit_around_first_pop(dut, seed, offset):
+    """COMMIT of PT_THRESHOLD 255 in access cycle p + offset of an injected start."""
+    restart_id = 5
+    env, geom, muon, tables = await injection_bench(dut, seed, restart_id, muon_rows=(0, 1))
+    regs = env.regs
+    pt1 = own_sectors_pt(geom, muon, tables[0])[0]
+    assert 0 < pt1 < 255
+    await env.write(regs.PT_THRESHOLD, 255)
+
+    enable = env.cycle + 10
+    pop = enable + 11
+    items = await timed_accesses(env, [(enable, True, regs.CTRL, ENABLE),
+                                       (pop + offset, True, regs.CTRL, ENABLE | COMMIT),
+                                       (pop + offset + 3, True, regs.PT_THRESHOLD, 1),
+                                       (pop + 12, True, regs.PT_THRESHOLD, 2)])
+    await stop_and_drain(env, pop + 30)
+    return env, items, pop
+
+
+@cocotb.test()
+async def test_commit_before_first_injected_pop(dut):
+    # COMMIT in access cycle p - 1 applies to pop p + 10, and COMMIT_PENDING
+    # refuses a shadow write set up in p + 1
+    env, items, pop = await commit_around_first_pop(dut, 542, -1)
+    refusal(items, pop + 2, True, 'shadow write set up after the first injected pop')
+    refusal(items, pop + 12, False, 'shadow write after the commit applied')
+    first = word_at_pop(env, pop)
+    second = word_at_pop(env, pop + 10)
+    assert first['decision'] == 1 and first['pt1'] > 0
+    assert second['decision'] == 0 and second['pt1'] == first['pt1']
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_commit_in_injection_wait(dut):
+    # COMMIT in the wait applies to pop p, so crossing R already has PT_THRESHOLD 255
+    env, items, pop = await commit_around_first_pop(dut, 543, -7)
+    refusal(items, pop - 4, True, 'shadow write in the wait while COMMIT_PENDING')
+    refusal(items, pop + 12, False, 'shadow write after the commit applied')
+    first = word_at_pop(env, pop)
+    assert first['decision'] == 0 and first['pt1'] > 0
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_commit_with_enable_into_injection(dut):
+    # ENABLE and COMMIT in one write from idle: the counter loads the old RESTART_ID
+    # in the entry cycle, where the commit applies, so crossing 37 has the new bank
+    old_id, new_id = 37, 90
+    env, geom, muon, tables = await injection_bench(dut, 544, old_id, muon_rows=(0, 1),
+                                                    rows=range(new_id, new_id + 2))
+    regs = env.regs
+    assert own_sectors_pt(geom, muon, tables[0])[0] < 255
+    status = await env.read(regs.STATUS, check=False)
+    await env.write(regs.RESTART_ID, new_id)
+    await env.write(regs.PT_THRESHOLD, 255)
+
+    enable = env.cycle + 10
+    pop = enable + 11
+    items = await timed_accesses(env, [(enable, True, regs.CTRL, ENABLE | COMMIT),
+                                       (enable + 3, True, regs.PT_THRESHOLD, 1),
+                                       (enable + 6, False, regs.STATUS, 0)])
+    await stop_and_drain(env, pop + 30)
+
+    refusal(items, enable + 3, False, 'shadow write after the commit of the entry cycle')
+    waiting = items[enable + 6]['rdata']
+    env.log.info('STATUS 0x%x before ENABLE, 0x%x in the wait' % (status, waiting))
+    assert not waiting & regs.STATUS_COMMIT_PENDING and waiting & regs.STATUS_READING
+    assert (waiting ^ status) & regs.STATUS_ACTIVE_BANK
+    first = word_at_pop(env, pop)
+    second = word_at_pop(env, pop + 10)
+    assert first['id'] == old_id and first['flags'] >> RESYNC & 1
+    assert first['decision'] == 0 and second['decision'] == 0 and first['pt1'] > 0
+    env.assert_clean()
+
+
+@cocotb.test()
+async def test_commit_in_restart_wait(dut):
+    # COMMIT in the first cycle of a first start's restart wait applies to the pop
+    # after the restart pop, so the restart crossing keeps PT_THRESHOLD 0
+    geom = vmt_geometry.generate(random.Random(545))
+    muon = next(s for s in range(224) if own_sectors_pt(geom, s, [1] * 4096))
+    env = Env(dut, 545, geometry=geom, round_trip=20, spread=4,
+              traffic_plan=lambda n: {'custom': own_sectors_fill(geom, muon)})
+    await env.start()
+    rng = random.Random(545)
+    await env.setup(pt_table=[rng.randrange(1, 255) for _ in range(4096)])
+    await env.write(env.regs.PT_THRESHOLD, 255)
+    model = env.model
+    items = {}
+    wait = {}
+
+    # c is the first cycle with every head a marker, and the restart pop is c + 4
+    def hook(cycle):
+        if not wait and model.state == 'hunt' and all(
+                fifo and is_marker(fifo[0], model.cfg.restart_id) for fifo in model.fifos):
+            wait['c'] = cycle
+            items['commit'] = env.apb.submit(True, env.regs.CTRL, ENABLE | COMMIT)
+        if wait and cycle == wait['c'] + 5:
+            items['shadow'] = env.apb.submit(True, env.regs.PT_THRESHOLD, 1)
+    env.cycle_hooks.append(hook)
+    await env.enable_when_quiet()
+    while 'shadow' not in items:
+        await env.cycles(10)
+    await items['shadow']['done'].wait()
+    env.cycle_hooks.remove(hook)
+    restart = wait['c'] + 4
+    await stop_and_drain(env, restart + 30)
+
+    assert items['commit']['cycle'] == restart - 3 and items['shadow']['setup'] == restart + 1
+    refusal(items, 'shadow', True, 'shadow write set up after the restart pop')
+    first = word_at_pop(env, restart)
+    second = word_at_pop(env, restart + 10)
+    assert first['flags'] >> RESYNC & 1 and first['decision'] == 1
+    assert second['decision'] == 0 and second['pt1'] == first['pt1'] > 0
     env.assert_clean()

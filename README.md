@@ -82,7 +82,7 @@ behind each target are listed in tools/README.rst.
 ## Layout
 
 `make pnr` places and routes the design unit by unit, because the whole design
-holds about 510,000 cells (`make synth`) and a block past 40,000 cells must be
+holds about 514,000 cells (`make synth`) and a block past 40,000 cells must be
 laid out at a reduced size or in parts. Each unit top is synthesized alone,
 placed and routed from one configuration (syn/config.mk) and the constraint
 files syn/vmt_top.sdc and syn/vmt_reset.sdc at 2,500 ps, timed at the slow
@@ -113,7 +113,7 @@ below (`make pnr`).
 
 | Unit | Parameters | Cells after synthesis |
 |---|---|---|
-| vmt_align | full size, lane FIFO kept as a module | 75,957 |
+| vmt_align | full size, lane FIFO kept as a module | 76,006 |
 | vmt_ident | full size | 185,988 |
 | vmt_dispatch | full size | 69,603 |
 | vmt_gather | full size | 58,942 |
@@ -152,9 +152,9 @@ targets are the requirements' figures.
 | Crossings lost per fault over 20,000 random crossings, 140 and 150 cycles of lane skew | at most 128 | at most 127 (mean 69.3) and at most 126 (mean 67.2) | `make test` (same tests) |
 | Crossings lost by one duplicated word on a lane holding 16 words at a pop (150 cycles of skew) | at most 128 | up to 142 (known issue) | `make test` (test_dup_lead_lane_steady_jitter) |
 | Engine load to result, 16 M3 pads hit and every station full | at most 40 cycles | 39 to 40 cycles | `make test` (unit/track test_worst_case) |
-| Worst slack at 2,500 ps, slow corner, ideal clock, before repair, and total negative slack | not negative | +76.5 ps (tracking engine M1 offsets into stage 3) over all 130,674 endpoints without a waiver, total negative slack 0 ps | `make synth` |
-| Slack at 2,500 ps, slow corner, layout estimate after repair | not negative | +2 ps | `make synth` |
-| Cells, registers, area | | 509,879 cells, 111,499 registers, 89,226 um2 | `make synth` |
+| Worst slack at 2,500 ps, slow corner, ideal clock, before repair, and total negative slack | not negative | +109.6 ps (u_dispatch.abort_id_s1 into the top-two sort of a tracking engine) over all 130,672 endpoints without a waiver, total negative slack 0 ps | `make synth` |
+| Slack at 2,500 ps, slow corner, layout estimate after repair | not negative | +42 ps | `make synth` |
+| Cells, registers, area | | 514,031 cells, 111,498 registers, 89,393 um2 | `make synth` |
 | Synthesized netlist against the model, 50 random crossings from unknown state | pass | pass, 64 words, 6,752 cycles | `make gl-top` |
 | Control outputs known after reset from unknown state, 2,000 cycles | all known | all known, 6 APB transfers | `make gl-reset` |
 | Decision ring and abort path at four slots | proved | proved unbounded (k-induction) | `make formal` |
@@ -175,15 +175,15 @@ asynchronous reset pin. Every net is routed in every unit.
 | vmt_decision | full size | 29,213 | 4,441 | +1,039.7 | +1,423.3 | +27.1 | +14.7 | +1,513.8 | +1,851.0 | +88.1 | +91.7 | 0 | proved |
 | vmt_track_pool | ENGINES = 2 | 31,278 | 6,987 | +1,180.7 | +1,513.2 | +24.2 | +3.0 | +1,862.8 | +2,036.8 | +47.5 | +66.4 | 0 | proved |
 | vmt_gather | full size | 67,738 | 9,599 | +806.1 | +1,079.5 | +27.8 | +13.9 | +1,459.0 | +1,811.5 | +46.2 | +75.3 | 0 | proved |
-| vmt_align | full size, proved in parts | 121,980 | 14,714 | +542.1 | +933.5 | +30.3 | +3.3 | +1,444.2 | +1,787.3 | +67.2 | +92.9 | 0 | proved in parts |
+| vmt_align | full size, proved in parts | 124,017 | 15,114 | +470.9 | +908.4 | +35.5 | +18.8 | +1,069.5 | +1,581.4 | +82.8 | +100.7 | 0 | proved in parts |
 | vmt_dispatch | full size | 77,469 | 14,939 | +1,162.2 | +1,477.5 | +18.1 | +16.0 | +1,442.5 | +1,821.9 | +83.9 | +83.3 | 0 | proved |
 | vmt_ident | full size | 220,108 | 30,206 | +1,217.6 | +1,420.5 | +16.8 | +11.2 | +1,382.3 | +1,737.1 | +126.8 | +140.9 | 0 | proved |
 
 Cells are counted after layout, without fill and tap cells. Every unit was
-laid out from the RTL of this release. A second hold repair with a larger
-buffer budget was added to the flow after the layouts of the other six units,
-so only vmt_regs (same figures as before) and vmt_track_pool were laid out
-with it. The
+laid out from its current RTL. A second hold repair with a larger
+buffer budget was added to the flow after the layouts of five of the units,
+so only vmt_regs (same figures as before), vmt_track_pool and vmt_align were
+laid out with it. The
 alignment unit holds more cells and area than its flat layout (98,554 cells,
 12,892 um2, `make pnr-align` without parts), because every copy of its lane
 FIFO takes the buffers and sizes that the worst copy needs.
@@ -198,7 +198,6 @@ FIFO takes the buffers and sizes that the worst copy needs.
 | The tracking pool is laid out with two of its eight engines | the unit is past 40,000 cells at full size, and ENGINES is the parameter that reduces it. The top level, which only wires the units, the reset synchronizer and the cycle stamp, is not laid out |
 | The gate-level test runs 50 crossings | the simulator runs the netlist at 2 to 6 cycles per second with the testbench attached, so a longer run takes hours |
 | The counter saturation of the 32-bit event counters is not reached at the top level | it is tested in the counter unit bench at 12 bits, and that bench is not part of the coverage run, so two lines of vmt_regs_counter count as uncovered |
-| A pT table write can be accepted while a crossing that uses the bank it writes is in flight | when LUT_SWAP applies in the cycle of the first injected pop, the pop's crossing keeps the old bank, which is standby from the next cycle, but the standby bank's busy state rises only two cycles after the pop. A write set up in the cycle after the pop is therefore accepted against the rule of section 10.6 of the interface datasheet, and `vmt_regs_chk` reports it (a_pt_write_standby). This was found by a directed simulation outside the test suite, no test of the suite reaches it, and the RTL is not yet mended |
 | The reference model does not follow five rules of the interface datasheet | it does not model BUSY, refuses no static-table write set up in the cycle in which the last word leaves or the cycle after and no pT write set up in the cycle in which the last word of the standby pT bank leaves, leaves queued and presented requests out of IDLE, and counts a LATE reply in the cycle of the reply rather than three cycles later (sections 6.3, 10.1, 10.6 and 10.7). The tests avoid these cases, so none of them is checked against the model, and the design's behaviour in each was measured only by directed simulations outside the test suite |
 
 ## Calorimeter trigger (Vagos-CJT)
