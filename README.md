@@ -287,8 +287,8 @@ targets are those of the block's specification.
 | Cells, registers, area | | 381,412 cells, 108,756 registers, 75,210 um2 | `make cal-synth` |
 | Synthesized netlist against the model, 50 random crossings from unknown state | pass | pass, 58 frames, 1,040 cycles | `make cal-gl-top` |
 | Control outputs known after reset from unknown state, 2,000 cycles | all known | all known, 10 APB transfers | `make cal-gl-reset` |
-| Line coverage of rtl/cal/ under Verilator, same testbenches, random start state | 90 % | 99.2 % (384 of 387), no exclusions | `make cal-coverage` |
-| Branch coverage of rtl/cal/ under Verilator, same testbenches, random start state | 90 % | 100 % (432 of 432), no exclusions | `make cal-coverage` |
+| Line coverage of rtl/cal/ under Verilator, same testbenches, random start state | 90 % | 99.2 % (386 of 389), no exclusions | `make cal-coverage` |
+| Branch coverage of rtl/cal/ under Verilator, same testbenches, random start state | 90 % | 100 % (434 of 434), no exclusions | `make cal-coverage` |
 | Functional cover points of the test plan | every point hit | 59 of 59 hit | `make cal-coverage` |
 | Event counter at 8 bits run to saturation and held, clear against an event | pass | pass, 3 tests | `make cal-test` (regs_counter bench) |
 | Frame FIFO order, nothing lost or duplicated, at depths 2, 3 and 4 | proved | proved unbounded (k-induction) | `make cal-formal` |
