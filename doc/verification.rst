@@ -812,7 +812,7 @@ runs, which draw on the same job slots.
 The times below come from ``.ci/run`` on a clean clone with an empty
 ``HOME``, pinned to two cores (``taskset -c 0,1``, so ``make -j2 ci``). The
 machine has eight cores, and other work was kept off the two used. The run
-passed in 4,804 s of wall time, and the jobs listed add up to 9,211 s. The
+passed in 3,414 s of wall time, and the jobs listed add up to 6,883 s. The
 runs of a coverage job are counted in that job and not listed again.
 
 .. table:: CI job times (make ci-times)
@@ -820,38 +820,38 @@ runs of a coverage job are counted in that job and not listed again.
    ==============  ============================================================  =======
    Target          Job                                                           Seconds
    ==============  ============================================================  =======
-   coverage        coverage                                                         1950
-   cal-coverage    cal/coverage                                                      888
-   formal          formal                                                            665
-   pix-test        pix/top/test_pix_targets/test_target_l16                          614
-   pix-test        pix/top/test_pix_targets/test_target_l500                         567
-   pix-test        pix/top/test_pix_targets/test_target_loss_l500                    564
-   test-top        top/test_top_targets/test_target2_no_timeout                      284
-   test-top        top/test_top_targets/test_target1_latency_200                     282
-   test-top        top/test_top_targets/test_target1_latency_80                      271
-   test-top        top/test_top_targets/test_target3_full_skew                       236
-   test-top        top/test_top_targets/test_target3_flag_mismatch_and_recovery      230
-   cal-formal      cal/formal                                                        186
-   cal-test        cal/top/test_cal_targets/test_targets_l64                         166
-   cal-test        cal/top/test_cal_targets/test_targets_l200                        152
-   cal-test        cal/top/test_cal_recovery/test_target_recovery                    148
-   pix-test        pix/top/test_pix_review                                            80
-   test-top        top/test_top_corners                                               61
-   test-top        34 shorter jobs, together                                         627
-   cal-test        27 shorter jobs, together                                         300
-   pix-test        16 shorter jobs, together                                         295
-   mutants         30 shorter jobs, together                                         216
-   cal-mutants     30 shorter jobs, together                                         148
-   pix-mutants     30 shorter jobs, together                                         139
-   test-model      1 shorter job                                                      49
-   lint            1 shorter job                                                      49
-   cal-lint        1 shorter job                                                      21
-   test-unit       4 shorter jobs, together                                           18
-   cal-test-model  1 shorter job                                                       3
-   elab            1 shorter job                                                       2
+   coverage        coverage                                                         1356
+   cal-coverage    cal/coverage                                                     1163
+   formal          formal                                                            449
+   pix-test        pix/top/test_pix_targets/test_target_l16                          399
+   pix-test        pix/top/test_pix_targets/test_target_loss_l500                    390
+   pix-test        pix/top/test_pix_targets/test_target_l500                         388
+   test-top        top/test_top_targets/test_target2_no_timeout                      207
+   test-top        top/test_top_targets/test_target1_latency_200                     200
+   test-top        top/test_top_targets/test_target1_latency_80                      188
+   test-top        top/test_top_targets/test_target3_flag_mismatch_and_recovery      155
+   test-top        top/test_top_targets/test_target3_full_skew                       147
+   cal-formal      cal/formal                                                        116
+   cal-test        cal/top/test_cal_targets/test_targets_l200                        105
+   cal-test        cal/top/test_cal_targets/test_targets_l64                         104
+   cal-test        cal/top/test_cal_recovery/test_target_recovery                     99
+   pix-test        pix/top/test_pix_review                                            59
+   test-top        top/test_top_corners                                               52
+   test-top        40 shorter jobs, together                                         500
+   cal-test        27 shorter jobs, together                                         196
+   pix-test        16 shorter jobs, together                                         165
+   mutants         30 shorter jobs, together                                         147
+   cal-mutants     30 shorter jobs, together                                          95
+   pix-mutants     30 shorter jobs, together                                          95
+   test-model      1 shorter job                                                      47
+   lint            1 shorter job                                                      29
+   cal-lint        1 shorter job                                                      14
+   test-unit       4 shorter jobs, together                                           14
+   cal-test-model  1 shorter job                                                       4
    cal-elab        1 shorter job                                                       0
+   elab            1 shorter job                                                       0
    ==============  ============================================================  =======
 
-The processor's jobs take about 82 minutes of one core, the calorimeter's
-about 34 and the pixel readout's about 38, of which its three
-20,000-crossing target cases take 29.
+The processor's jobs take about 58 minutes of one core, the calorimeter's
+about 32 and the pixel readout's about 25, of which its three
+20,000-crossing target cases take 20.
