@@ -564,10 +564,10 @@ COMMIT written in the APB access cycle a sets COMMIT_PENDING from cycle
 a + 1. It applies to the first pop in a cycle t ≥ a + 2 such that every
 crossing tagged with the standby bank had its last beat leave in a cycle at
 most t − 2. The shadow is copied into the standby bank, which is active from
-that pop on. While alignment is idle (ENABLE clear and reading stopped) or
-hunting, the commit also applies in the first cycle c ≥ a + 1 without a pop
-such that every crossing tagged with the standby bank had its last beat leave
-in a cycle at most c − 2. The bank is then active from cycle c + 1.
+that pop on. While ENABLE is clear (section 4.5) or alignment is hunting, the
+commit also applies in the first cycle c ≥ a + 1 without a pop such that
+every crossing tagged with the standby bank had its last beat leave in a
+cycle at most c − 2. The bank is then active from cycle c + 1.
 COMMIT_PENDING clears when the commit applies.
 
 A commit and the start of a recovery may meet at one pop: the commit applies

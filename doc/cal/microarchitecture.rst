@@ -442,9 +442,11 @@ at the earliest. In a pop cycle with ``regs_align_commit_ready`` high the pop
 takes the standby bank, and the alignment unit raises the commit event for a
 kept or a discarded pop alike. The register file then flips
 ``active_bank_q`` and clears the pending state at the end of that cycle.
-While alignment is idle or hunting, the register file applies the commit by
-itself in a cycle without a pop once the standby bank is empty, and the bank
-is active from the next cycle.
+While ``enable_q`` is clear or alignment is idle or hunting, the register
+file applies the commit by itself in a cycle without a pop once the standby
+bank is empty, and the bank is active from the next cycle. The alignment
+unit's idle flag rises a cycle after ``enable_q`` clears, so ``enable_q`` is
+checked as well.
 
 Shadow writes and COMMIT are checked against the pending state that the
 access cycle will see, because a commit applied in the setup cycle clears it
@@ -695,7 +697,9 @@ The checks of ``vmt_cal_regs_chk`` are listed in the following table.
                        unchanged since the wait state
    commit and banks    bank flips only from a pending commit and clears it,
                        ready only with an empty standby that holds the shadow,
-                       bank fields held while in flight, in-flight count bound
+                       a pending commit applied while ENABLE is clear once the
+                       standby is empty, bank fields held while in flight,
+                       in-flight count bound
    errors              ``irq`` follows ERR and IRQ_EN, ERR bits clear only by a
                        write, static registers change only when idle
    counters            steps of at most one, clear by a write, a frame

@@ -20,6 +20,7 @@ bind vmt_cal_regs vmt_cal_regs_chk #(
     .regs_cfg         (regs_cfg),
     .regs_active_bank (regs_active_bank),
     .regs_commit_ready(regs_commit_ready),
+    .regs_enable      (regs_enable),
     .regs_spy_req     (regs_spy_req),
     .spy_regs_resp    (spy_regs_resp),
     .align_event      (align_event),

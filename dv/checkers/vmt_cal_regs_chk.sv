@@ -27,6 +27,7 @@ module vmt_cal_regs_chk
     input cal_cfg_t         [ 1:0] regs_cfg,
     input logic                    regs_active_bank,
     input logic                    regs_commit_ready,
+    input logic                    regs_enable,
     // Only some fields of each record are checked.
     /* verilator lint_off UNUSEDSIGNAL */
     input cal_spy_req_t            regs_spy_req,
@@ -174,6 +175,15 @@ module vmt_cal_regs_chk
   a_standby_holds_shadow :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       regs_commit_ready |-> regs_cfg[!regs_active_bank] == shadow_q);
+
+  // While ENABLE reads clear no pop can happen, so a pending commit applies
+  // in the first cycle in which the standby bank is empty (section 10).
+  a_commit_when_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      commit_pending_q && !regs_enable && (inflight_q[!regs_active_bank] == '0) |=>
+      !commit_pending_q && $changed(
+      regs_active_bank
+  ));
 
   a_commit_event_ready :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) align_event.commit |-> regs_commit_ready);

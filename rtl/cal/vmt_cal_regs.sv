@@ -613,7 +613,10 @@ module vmt_cal_regs
   // ==========================================================================
   // The shadow is copied into the standby bank as soon as that bank is empty,
   // so that regs_cfg leaves flops and already holds the shadow values in the
-  // pop cycle that takes the commit. Nothing reads an empty bank.
+  // pop cycle that takes the commit. Nothing reads an empty bank. A commit
+  // without a pop waits for no alignment state while ENABLE reads clear,
+  // because no pop can happen from the cycle after ENABLE is cleared, while
+  // the alignment state turns idle only a cycle later.
   logic self_apply;
   logic pop;
   logic active_bank_next;
@@ -623,7 +626,7 @@ module vmt_cal_regs
 
   assign pop = align_xing_valid || align_event.discard;
   assign self_apply = commit_pending_q && standby_empty_q && !pop && !align_event.commit &&
-      (align_status.idle || align_status.hunting);
+      (!enable_q || align_status.idle || align_status.hunting);
   assign commit_apply = align_event.commit || self_apply;
 
   assign active_bank_next = active_bank_q ^ commit_apply;
