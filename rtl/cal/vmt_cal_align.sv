@@ -222,34 +222,46 @@ module vmt_cal_align
   // ==========================================================================
   // Sync check
   // ==========================================================================
+  // The check is formed for both banks from flops, and the pop bank, which
+  // follows the register file's commit state, only picks among the results.
+  // Selecting the bank first put its fanout in front of the identifier
+  // compare and the lane FIFO pops.
   logic [NUM_BANKS-1:0] bank_at_id;
   logic [NUM_BANKS-1:0] bank_after_id;
+  logic [NUM_BANKS-1:0] bank_flag0;
+  logic [NUM_BANKS-1:0] bank_flag1;
+  logic [NUM_BANKS-1:0] bank_error;
+  logic [NUM_BANKS-1:0] bank_hold;
   logic [ CAL_ID_W-1:0] xing_id;
   logic                 expect_flag0;
   logic                 expect_flag1;
-  logic                 keep_flag1;
+  logic                 hold_flag1;
   logic [CAL_LANES-1:0] lane_error;
   logic                 sync_error;
 
+  // An error pop keeps the flag1 heads at RESTART_ID - 1 and RESTART_ID. A
+  // restart pop in error keeps none and hunts afresh, because with its markers
+  // kept a full lane could overflow again before the next restart pop. An
+  // empty lane is an error, so the flags of empty heads never decide.
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      bank_at_id[bank]    = (id_q == regs_align_cfg[bank].restart_id);
+      bank_at_id[bank] = (id_q == regs_align_cfg[bank].restart_id);
       bank_after_id[bank] = (id_q + CAL_ID_W'(1) == regs_align_cfg[bank].restart_id);
+      bank_flag0[bank] = restart_pop ? regs_align_cfg[bank].restart_id[0] : id_q[0];
+      bank_flag1[bank] = restart_pop || bank_at_id[bank];
+      bank_error[bank] = link_pop && (any_missing ||
+          (bank_flag0[bank] ? any_flag0_clear : any_flag0_set) ||
+          (bank_flag1[bank] ? any_flag1_clear : any_flag1_set));
+      bank_hold[bank] = bank_error[bank] && !restart_pop &&
+          (bank_at_id[bank] || bank_after_id[bank]);
     end
   end
 
-  assign xing_id = restart_pop ? pop_restart_id : id_q;
-  assign expect_flag0 = xing_id[0];
-  assign expect_flag1 = restart_pop || bank_at_id[pop_bank];
-  // An error pop keeps the flag1 heads at RESTART_ID - 1 and RESTART_ID. A
-  // restart pop in error keeps none and hunts afresh, because with its markers
-  // kept a full lane could overflow again before the next restart pop.
-  assign keep_flag1 = !restart_pop && (bank_at_id[pop_bank] || bank_after_id[pop_bank]);
-
-  // an empty lane is an error, so the flags of empty heads never decide
-  assign sync_error = link_pop && (any_missing ||
-      (expect_flag0 ? any_flag0_clear : any_flag0_set) ||
-      (expect_flag1 ? any_flag1_clear : any_flag1_set));
+  assign xing_id      = restart_pop ? pop_restart_id : id_q;
+  assign expect_flag0 = bank_flag0[pop_bank];
+  assign expect_flag1 = bank_flag1[pop_bank];
+  assign sync_error   = bank_error[pop_bank];
+  assign hold_flag1   = bank_hold[pop_bank];
 
   always_comb begin
     for (int lane = 0; lane < CAL_LANES; lane++) begin
@@ -306,7 +318,7 @@ module vmt_cal_align
             (fifo_full[lane] && lane_valid[lane] && !all_marker));
       end else begin
         fifo_pop[lane] = link_pop && !fifo_flush[lane] && !fifo_empty[lane] &&
-            !(sync_error && head_flag1[lane] && keep_flag1);
+            !(hold_flag1 && head_flag1[lane]);
       end
     end
   end
