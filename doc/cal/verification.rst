@@ -122,8 +122,9 @@ loop, because a failed run gains nothing by going on.
                          with INJECTED and the restart on exit, refused commands
    test_cal_regs         reset values, every field, every PSLVERR row, the commit
                          rules, STATUS timing, counters, ERR and ``irq``, LANE_ERR
-                         and NOT_READY, a commit written with ENABLE clear while
-                         reading, hunting and injecting
+                         and NOT_READY, a commit written with ENABLE clear at every
+                         offset from a pop while reading and injecting and while
+                         hunting
    test_cal_reset        reset from a random state, a reset in mid-traffic and in
                          mid-frame, short reset pulses, and an APB access and lane
                          words in the first cycle after release

@@ -30,6 +30,9 @@ STATUS_FIELDS = (('READING', 0, 0x1), ('HUNTING', 1, 0x1), ('COMMIT_PENDING', 2,
                  ('IDLE', 4, 0x1), ('ACTIVE_BANK', 5, 0x1), ('INJECTING', 6, 0x1),
                  ('SPY_FROZEN', 7, 0x1), ('LAST_ID', 8, 0x7F))
 
+# access cycles of a CTRL write, from a pop
+PHASES = range(-6, 6)
+
 
 async def started(dut, seed):
     env = Env(dut, seed)
@@ -238,60 +241,112 @@ async def fill_input_rows(env, seed, rows):
                 env.error('input row %d lane %d write refused' % (row, lane))
 
 
-async def commit_without_enable(env, variant, access, mode):
-    """CTRL = COMMIT with ENABLE clear in cycle access, and STATUS around it.
+def transfer_difference(name, item, access):
+    where = '%s at a + %d (cycle %d)' % (name, item['cycle'] - access, item['cycle'])
+    slverr, rdata = item['expected']
+    if item['slverr'] is None or bool(item['slverr']) != bool(slverr):
+        return '%s ends with PSLVERR %s, expected %d' % (where, item['slverr'], int(bool(slverr)))
+    seen = item['rdata']
+    if item['write'] or seen == rdata:
+        return None
+    if seen is None:
+        return '%s reads an unknown value, expected 0x%04x' % (where, rdata)
+    text = '%s reads 0x%04x, expected 0x%04x' % (where, seen, rdata)
+    if item['addr'] == Regs.STATUS:
+        text += ' (%s)' % ', '.join(status_differences(seen, rdata))
+    return text
 
-    Gives a description of the read at access + 2 when it shows no commit or
-    differs from the model, and None otherwise.
+
+def transfer_text(item, access):
+    if item['write']:
+        return 'a%+d EG_SEED<-0x%x pslverr %s/%d' % (item['cycle'] - access, item['data'],
+                                                     item['slverr'], int(bool(item['expected'][0])))
+    return 'a%+d 0x%04x/0x%04x' % (item['cycle'] - access, item['rdata'] or 0,
+                                    item['expected'][1])
+
+
+async def commit_without_enable(env, name, access, mode, seed=None):
+    """CTRL = COMMIT with ENABLE clear in cycle access, and the transfers after it.
+
+    The transfer at access + 2 is a STATUS read, or with seed a write of seed
+    to EG_SEED that access + 4 reads back. Gives what differs from the model
+    from access + 2 on, and None when nothing does.
     """
+    if seed is None:
+        plan = [('STATUS', 2, False, Regs.STATUS), ('STATUS', 4, False, Regs.STATUS)]
+    else:
+        plan = [('EG_SEED write', 2, True, Regs.EG_SEED), ('EG_SEED', 4, False, Regs.EG_SEED)]
+    plan.append(('STATUS', 6, False, Regs.STATUS))
     before = cocotb.start_soon(env.access_at(access - 2, False, Regs.STATUS))
-    applied = cocotb.start_soon(env.access_at(access + 2, False, Regs.STATUS, check=False))
-    later = [cocotb.start_soon(env.access_at(access + offset, False, Regs.STATUS))
-             for offset in (4, 6)]
+    tasks = [cocotb.start_soon(env.access_at(access + offset, write, address, seed or 0,
+                                             check=False))
+             for _, offset, write, address in plan]
     env.ctrl &= ~Regs.CTRL_ENABLE
     await env.access_at(access, True, Regs.CTRL, env.ctrl | Regs.CTRL_COMMIT)
     before = await before
-    applied = await applied
-    later = [await read for read in later]
+    after = [await task for task in tasks]
 
-    # the stimulus reached its state, and the model shows the commit at access + 2
+    # the stimulus reached its state, and the model shows the commit by a + 2
     old_bank = active_bank(before['expected'][1])
     if not before['expected'][1] & mode:
-        env.error('model: STATUS 0x%04x at a - 2, not %s' % (before['expected'][1], variant))
-    seen, expected = applied['rdata'], applied['expected'][1]
-    if expected & Regs.STATUS_COMMIT_PENDING or active_bank(expected) == old_bank:
-        env.error('model: %s: STATUS 0x%04x at a + 2 shows no commit' % (variant, expected))
+        env.error('model: STATUS 0x%04x at a - 2, not %s' % (before['expected'][1], name))
+    statuses = [item['expected'][1] for item in after if item['addr'] == Regs.STATUS]
+    applied = all(not status & Regs.STATUS_COMMIT_PENDING and active_bank(status) != old_bank
+                  for status in statuses)
+    if not applied or after[0]['expected'][0]:
+        env.error('model: %s shows no commit at a + 2' % name)
 
-    values = ['a%+d 0x%04x/0x%04x' % (read['cycle'] - access, read['rdata'] or 0,
-                                       read['expected'][1])
-              for read in [before, applied] + later]
-    env.log.info('%s: COMMIT with ENABLE clear at %d, STATUS seen/expected %s'
-                 % (variant, access, ' '.join(values)))
+    env.log.info('%s: COMMIT with ENABLE clear at %d, seen/expected %s'
+                 % (name, access, ' '.join(transfer_text(item, access)
+                                           for item in [before] + after)))
+    differences = [transfer_difference(label, item, access)
+                   for (label, _, _, _), item in zip(plan, after)]
+    differences = [text for text in differences if text]
+    return '%s, %s' % (name, ', '.join(differences)) if differences else None
 
-    shows_commit = (seen is not None and not seen & Regs.STATUS_COMMIT_PENDING
-                    and active_bank(seen) != old_bank)
-    if shows_commit and seen == expected:
-        return None
-    if seen is None:
-        return ('%s, STATUS at a + 2 (cycle %d) reads an unknown value, expected 0x%04x'
-                % (variant, applied['cycle'], expected))
-    return ('%s, STATUS at a + 2 (cycle %d) reads 0x%04x, expected 0x%04x, differing in %s'
-            % (variant, applied['cycle'], seen, expected,
-               ', '.join(status_differences(seen, expected))))
+
+async def until_state(env, state, limit=CROSSING * 128 + 1000):
+    for _ in range(limit):
+        if env.model.state == state:
+            return
+        await env.cycles(1)
+    raise AssertionError('alignment not in state %s after %d cycles' % (state, limit))
+
+
+async def commit_at_every_phase(env, variant, state, mode, value, writes):
+    """One commit with ENABLE clear at each offset of PHASES, back to idle between cases.
+
+    Offsets whose parity equals writes follow the commit with an EG_SEED write
+    instead of a STATUS read.
+    """
+    missed = []
+    for index, offset in enumerate(PHASES):
+        await env.program({'EG_SEED': value + index})
+        if not env.ctrl & Regs.CTRL_ENABLE:
+            await env.enable(True)
+        await until_state(env, state)
+        pop = env.model.next_pop + CROSSING
+        access = pop + offset
+        name = '%s at pop %s %d' % (variant, '-' if offset < 0 else '+', abs(offset))
+        seed = value + 32 + index if offset % 2 == writes else None
+        missed.append(await commit_without_enable(env, name, access, mode, seed))
+
+        # phase against the model's last pop
+        last = env.model.pops[-1]['cycle']
+        wanted = pop if offset >= 0 else pop - CROSSING
+        if last != wanted:
+            env.error('model: %s, last pop at %d instead of %d' % (name, last, wanted))
+        await env.wait_idle()
+    return missed
 
 
 @cocotb.test()
 async def test_commit_with_enable_clear(dut):
-    """CTRL = COMMIT with ENABLE clear while reading, hunting and injecting."""
+    """CTRL = COMMIT with ENABLE clear at every phase of reading and injecting, and hunting."""
     env = await bring_up(dut, 6302, latency=100)
-    missed = []
 
     # reading
-    await env.wait_frames(4)
-    await env.program({'EG_SEED': 41})
-    access = env.model.next_pop + CROSSING + 3
-    missed.append(await commit_without_enable(env, 'reading', access, Regs.STATUS_READING))
-    await env.wait_idle()
+    missed = await commit_at_every_phase(env, 'reading', 'read', Regs.STATUS_READING, 20, 1)
 
     # hunting for a first start
     await env.program({'EG_SEED': 42})
@@ -305,13 +360,8 @@ async def test_commit_with_enable_clear(dut):
     await fill_input_rows(env, 6303, 4)
     await env.commit({'MODE': Regs.OP_INJECT})
     await env.wait_commit()
-    await env.program({'EG_SEED': 43})
-    await env.enable(True)
-    await env.cycles(2)
-    access = env.model.next_pop + CROSSING + 3
-    missed.append(await commit_without_enable(env, 'injecting', access,
-                                              Regs.STATUS_INJECTING))
-    await env.wait_idle()
+    missed += await commit_at_every_phase(env, 'injecting', 'inject', Regs.STATUS_INJECTING,
+                                          50, 0)
     env.assert_clean()
 
     # Raised as a plain AssertionError, so that the assertion rewriter adds no
