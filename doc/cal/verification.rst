@@ -124,7 +124,8 @@ loop, because a failed run gains nothing by going on.
                          rules, STATUS timing, counters, ERR and ``irq``, LANE_ERR
                          and NOT_READY, a commit written with ENABLE clear at every
                          offset from a pop while reading and injecting and while
-                         hunting
+                         hunting, and CNT_RECOVERY when ENABLE clears at an error
+                         pop or the cycle after it
    test_cal_reset        reset from a random state, a reset in mid-traffic and in
                          mid-frame, short reset pulses, and an APB access and lane
                          words in the first cycle after release

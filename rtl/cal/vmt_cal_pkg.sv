@@ -246,7 +246,7 @@ package vmt_cal_pkg;
     logic [CAL_LANES-1:0] lane_not_ready;  // empty, or no marker while hunting
     logic [CAL_LANES-1:0] lane_err;        // lanes in error at the last error pop
     logic [CAL_ID_W-1:0]  last_id;
-    logic                 idle;            // ENABLE clear and reading stopped
+    logic                 idle;            // state idle, from the cycle after ENABLE clears
     logic                 injecting;
     logic                 hunting;
     logic                 reading;

@@ -708,7 +708,8 @@ module vmt_cal_regs
   // ==========================================================================
   // frame_done already comes in the cycle after the last beat, where frames
   // are counted. Pop events are registered once to land in the cycle after
-  // the pop. A clear in that cycle wins over the event.
+  // the pop. A clear in that cycle wins over the event. An error pop in the
+  // access cycle that clears ENABLE starts no hunting, so it is no recovery.
   logic [NUM_COUNTERS-1:0] cnt_incr;
   logic [NUM_COUNTERS-1:0] cnt_clear;
   logic                    recovery_q;
@@ -726,7 +727,7 @@ module vmt_cal_regs
 
   assign cnt_incr[CNT_FRAMES] = frame_done_valid;
   assign cnt_incr[CNT_SYNC] = frame_done_valid && frame_done.flags[CAL_FLAG_SYNC];
-  assign cnt_incr[CNT_RECOVERY] = recovery_q;
+  assign cnt_incr[CNT_RECOVERY] = recovery_q && enable_q;
   assign cnt_incr[CNT_SATURATED] = frame_done_valid && frame_done.flags[CAL_FLAG_SATURATED];
   assign cnt_incr[CNT_EG_LOST] = frame_done_valid && frame_done.flags[CAL_FLAG_EG_LOST];
   assign cnt_incr[CNT_JET_LOST] = frame_done_valid && frame_done.flags[CAL_FLAG_JET_LOST];

@@ -426,6 +426,78 @@ async def commit_with_latency(env, latency):
     await env.wait_commit(first=1)
 
 
+async def enable_cleared_near_error_pop(env, name, lane, offset, recoveries):
+    """Clears ENABLE offset cycles after a flag fault's error pop, and reads the counters.
+
+    The model must count the given number of recoveries and one SYNC frame.
+    Gives what the design shows differently from the model.
+    """
+    await env.write(Regs.CNT_RECOVERY, 0)
+    await env.write(Regs.CNT_SYNC, 0)
+    if env.model.state != 'read' or env.model.next_pop is None:
+        env.error('model: %s, not reading before the fault' % name)
+        return []
+
+    # pop of the faulty crossing, from the identifiers still to come
+    serial = env.lanes.next_serial + 2
+    env.lanes.add_fault(lane, serial, 'flip0')
+    ahead = (env.front_end.fe_id(serial) - env.model.counter - 1) % 128
+    pop = env.model.next_pop + CROSSING * ahead
+    access = pop + offset
+
+    plan = [('STATUS', 2, Regs.STATUS), ('CNT_RECOVERY', 4, Regs.CNT_RECOVERY),
+            ('CNT_SYNC', 6, Regs.CNT_SYNC)]
+    tasks = [cocotb.start_soon(env.access_at(access + delay, False, address, check=False))
+             for _, delay, address in plan]
+    env.ctrl &= ~Regs.CTRL_ENABLE
+    await env.access_at(access, True, Regs.CTRL, env.ctrl)
+    after = [await task for task in tasks]
+    await env.wait_idle()
+    for label, address in (('CNT_RECOVERY', Regs.CNT_RECOVERY), ('CNT_SYNC', Regs.CNT_SYNC),
+                           ('STATUS', Regs.STATUS)):
+        plan.append(('%s once idle' % label, None, address))
+        after.append(await env.access(False, address, check=False))
+
+    # the model saw the error pop and expects the counts under test
+    popped = [item for item in env.model.pops if item['cycle'] == pop]
+    if not popped or not popped[0]['sync'] or popped[0]['error_lanes'] != 1 << lane:
+        env.error('model: %s, pop at %d is no error pop of lane %d' % (name, pop, lane))
+    expected = {label: item['expected'][1] for (label, _, _), item in zip(plan, after)}
+    for label in ('CNT_RECOVERY', 'CNT_RECOVERY once idle'):
+        if expected[label] != recoveries:
+            env.error('model: %s, %s %s, not %d' % (name, label, expected[label], recoveries))
+    if expected['CNT_SYNC once idle'] != 1:
+        env.error('model: %s, CNT_SYNC once idle %s, not 1'
+                  % (name, expected['CNT_SYNC once idle']))
+
+    values = ['%s 0x%04x/0x%04x' % (label, item['rdata'] or 0, item['expected'][1])
+              for (label, _, _), item in zip(plan, after)]
+    env.log.info('%s: pop %d, CTRL write at %d, seen/expected %s'
+                 % (name, pop, access, ', '.join(values)))
+    differences = [transfer_difference(label, item, access)
+                   for (label, _, _), item in zip(plan, after)]
+    return ['%s, %s' % (name, text) for text in differences if text]
+
+
+@cocotb.test()
+async def test_recovery_count_as_enable_clears(dut):
+    """An error pop in the access cycle of an ENABLE clear is no recovery, a cycle earlier is."""
+    env = await bring_up(dut, 6403, latency=100)
+    differences = await enable_cleared_near_error_pop(env, 'ENABLE cleared at the error pop',
+                                                      5, 0, 0)
+
+    # control, with the recovery started a cycle before the write
+    await env.enable(True)
+    await until_state(env, 'read')
+    differences += await enable_cleared_near_error_pop(env, 'ENABLE cleared after the error pop',
+                                                       30, 1, 1)
+    env.assert_clean()
+
+    # a plain AssertionError, so that the message lists every difference as it is
+    if differences:
+        raise AssertionError('CNT_RECOVERY around an ENABLE clear: %s' % '; '.join(differences))
+
+
 @cocotb.test()
 async def test_err_and_irq(dut):
     rng = random.Random(6501)
