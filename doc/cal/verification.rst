@@ -365,20 +365,18 @@ Verilator, from a random state of every flop, and merges their coverage of
 test_cal_targets, test_target_recovery, test_random_l200 and test_depth. They
 reach no line, branch or cover point that the other runs miss, and they still
 run in ``make cal-test``. The results are listed in the following table,
-together with those of the same script with no run left out, which was run
-before test_dup_before_marker_restart_loop, the alignment bench's
-test_restart_pop_in_error and test_commit_with_enable_clear were added and
-before the spy unit took a row read's flags in the command cycle.
+together with those of the same script with no run left out, on the same
+RTL and tests.
 
 .. table:: Coverage (``make cal-coverage``)
 
    ============  ======  ======================  ======================
    Measure       Target  Measured                With the long runs
    ============  ======  ======================  ======================
-   line          90%     99.2% (386 of 389)      99.2% (384 of 387)
-   branch        90%     100.0% (434 of 434)     100.0% (432 of 432)
+   line          90%     99.2% (386 of 389)      99.2% (386 of 389)
+   branch        90%     100.0% (436 of 436)     100.0% (436 of 436)
    cover points  all     59 of 59                59 of 59
-   tests                 92 passed, 1 known      95 passed, 0 failed
+   tests                 94 passed, 0 failed     99 passed, 0 failed
    ============  ======  ======================  ======================
 
 The three lines missed are the body of the constant function

@@ -282,13 +282,13 @@ targets are those of the block's specification.
 | Crossings lost per recovery in the same run | at most 128 | at most 127 (mean 64.6) | `make cal-test` (same test) |
 | Jets from deposits confined to one tower block, equal blocks, shared towers, saturated and halo neighbours (CR-11) | every case as the model and the datasheet rule | 5 of 5 tests, 48 directed cases and 400 random crossings | `make cal-test` (test_cal_jets) |
 | Spy command writes at the edges of every busy window | PSLVERR and effect as the model | 45 of 45 commands in 5 tests | `make cal-test` (test_cal_spy_window) |
-| Worst slack at 2,500 ps, slow corner, ideal clock, before repair, and total negative slack | not negative | +233.5 ps (e/γ sorter merge into its pair register), total negative slack 0 ps. The spy unit is at +278.8 ps | `make cal-synth` |
-| Slack at 2,500 ps, slow corner, layout estimate after repair | not negative | +10 ps (u_regs.apb_sel_q to prdata[20]) | `make cal-synth` |
-| Cells, registers, area | | 381,412 cells, 108,756 registers, 75,210 um2 | `make cal-synth` |
+| Worst slack at 2,500 ps, slow corner, ideal clock, before repair, and total negative slack | not negative | +184.3 ps (e/γ sorter, from one list level to the next), total negative slack 0 ps | `make cal-synth` |
+| Slack at 2,500 ps, slow corner, layout estimate after repair | not negative | +31 ps (u_spy.out_cmd_read_q to u_spy.buf_q[151]) | `make cal-synth` |
+| Cells, registers, area | | 370,447 cells, 108,756 registers, 74,705 um2 | `make cal-synth` |
 | Synthesized netlist against the model, 50 random crossings from unknown state | pass | pass, 58 frames, 1,040 cycles | `make cal-gl-top` |
 | Control outputs known after reset from unknown state, 2,000 cycles | all known | all known, 10 APB transfers | `make cal-gl-reset` |
 | Line coverage of rtl/cal/ under Verilator, same testbenches, random start state | 90 % | 99.2 % (386 of 389), no exclusions | `make cal-coverage` |
-| Branch coverage of rtl/cal/ under Verilator, same testbenches, random start state | 90 % | 100 % (434 of 434), no exclusions | `make cal-coverage` |
+| Branch coverage of rtl/cal/ under Verilator, same testbenches, random start state | 90 % | 100 % (436 of 436), no exclusions | `make cal-coverage` |
 | Functional cover points of the test plan | every point hit | 59 of 59 hit | `make cal-coverage` |
 | Event counter at 8 bits run to saturation and held, clear against an event | pass | pass, 3 tests | `make cal-test` (regs_counter bench) |
 | Frame FIFO order, nothing lost or duplicated, at depths 2, 3 and 4 | proved | proved unbounded (k-induction) | `make cal-formal` |
@@ -319,7 +319,7 @@ after routing, in ps, and every net is routed in every unit that finished.
 
 | Unit | Parameters | Cells after synthesis | Cells | Area (um2) | Setup WC | Setup BC | Hold WC | Hold BC | Recovery WC | Recovery BC | Removal WC | Removal BC | Router DRC | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| vmt_cal_regs | full size | 8,563 | 10,964 | 1,616 | +1,005.3 | +1,274.4 | +18.5 | +19.7 | +1,865.4 | +2,076.9 | +78.0 | +60.3 | 0 | proved |
+| vmt_cal_regs | full size | 8,548 | 10,946 | 1,618 | +957.1 | +1,281.7 | +16.9 | +19.2 | +1,937.1 | +2,109.7 | +44.5 | +43.1 | 0 | proved |
 | vmt_cal_spy | full size, die 270 um | 45,659 | 73,164 | 25,579 | +646.3 | +1,057.7 | +21.1 | +13.8 | +1,282.3 | +1,632.7 | +231.9 | +141.2 | 0 | proved |
 | vmt_cal_frame | full size | 4,745 | 6,450 | 4,087 | +1,567.5 | +1,761.0 | +38.1 | +15.0 | +1,988.7 | +2,141.4 | +58.3 | +54.2 | 0 | proved |
 | vmt_cal_sums | full size | 5,906 | 7,519 | 1,096 | +953.6 | +1,555.5 | +32.2 | +10.0 | +2,028.7 | +2,162.8 | +57.2 | +49.9 | 0 | proved |
@@ -328,7 +328,7 @@ after routing, in ps, and every net is routed in every unit that finished.
 | vmt_cal_egamma | full size, die 120 um | 22,924 | 27,276 | 3,871 | +1,079.4 | +1,531.4 | +22.0 | +10.9 | +1,727.1 | +1,991.0 | +59.1 | +58.7 | 0 | proved |
 | vmt_cal_jet | full size, die 100 um | 5,204 | 6,782 | 873 | +1,116.7 | +1,554.6 | +21.5 | +10.7 | +2,130.5 | +2,208.2 | +75.0 | +56.4 | 0 | proved |
 | vmt_cal_grid | full size, die 230 um | 76,315 | 105,635 | 13,244 | +1,199.7 | +1,571.5 | +26.5 | +9.4 | +1,333.7 | +1,736.3 | +96.7 | +103.2 | 0 | proved |
-| vmt_cal_align | full size, die 360 um, in parts | 271,976 | 382,736 | 49,846 | +340.9 | +952.6 | +33.0 | +21.5 | +618.1 | +1,313.9 | +112.7 | +146.9 | 0 | proved in parts |
+| vmt_cal_align | full size, die 360 um, in parts | 274,694 | 371,157 | 48,590 | +370.9 | +972.3 | +22.3 | +20.3 | +1,163.8 | +1,521.0 | +127.8 | +159.0 | 0 | proved in parts |
 
 Cells are counted after layout, without fill and tap cells. Every unit was
 laid out from the RTL of this release. The port delays of a unit layout are
@@ -336,9 +336,8 @@ given against the propagated clock at one of the unit's own registers
 (`-reference_pin` in syn/vmt_cal_top.sdc), so that they follow the unit's
 clock tree at each corner. The cells added over synthesis are mostly the
 flow's buffer on every port (25,504 in the grid, 18,741 in the spy) and hold
-buffers (1,210 in the grid and 2,212 in the spy). Every copy of the alignment unit's lane FIFO takes the sizes that the worst
-copy needs. The muon processor's constraints and flow are unchanged, so its
-units were not laid out again.
+buffers (1,210 in the grid and 2,212 in the spy). Every copy of the
+alignment unit's lane FIFO takes the sizes that the worst copy needs.
 
 ### Release
 
@@ -347,19 +346,17 @@ negative slack before repair, `make cal-gl-top`, `make cal-gl-reset`, and
 `make cal-pnr` with every unit routed, no DRC, no negative setup, hold,
 recovery or removal slack at WC and BC, and every routed netlist proved. The
 block is not yet declared at release 1.0, because the reset port of its unit
-layouts is timed against one virtual clock for both corners, its APB read
-data and part of its PSLVERR are not driven from flops, and a commit written
-with ENABLE clear applies late (known issues).
+layouts is timed against one virtual clock for both corners, and its APB read
+data and part of its PSLVERR are not driven from flops (known issues).
 
 ### Known issues
 
 | Issue | Reason |
 |---|---|
-| The layout estimate after repair is close to the limit | `make cal-synth` gives +10 ps after repair on the register file's read data path (u_regs.apb_sel_q to prdata[20]), and single endpoints moved by up to about 500 ps between runs of unchanged logic |
+| The layout estimate after repair is close to the limit | `make cal-synth` gives +31 ps after repair on the spy's row buffer path (u_spy.out_cmd_read_q to u_spy.buf_q[151]), and single endpoints moved by up to about 500 ps between runs of unchanged logic |
 | The reset port of a unit layout is still timed against the virtual clock | syn/vmt_reset.sdc, which the muon processor's layouts share, gives rst_n one latency for both corners. Removal at the fast corner is met by hold buffers on the reset net (about 28 in series in the spy). Changing the shared file would mean laying out every muon unit again |
-| prdata and pslverr are not driven from flops | prdata is the register select of the access applied to the current register values, and the PSLVERR of a static table write is judged against IDLE in the access cycle, so both pass through logic after the register file's flops (u_regs.apb_sel_q to prdata[20] is the latest path of the layout estimate). pready is a flop |
-| A COMMIT written with ENABLE clear while reading or injecting applies one or two cycles late | sections 4.5 and 10 of the datasheet and the model apply it in cycle a + 1 of its access cycle a, but STATUS at a + 2 still shows COMMIT_PENDING and the old ACTIVE_BANK, and agrees from a + 4 on. While hunting it applies in time. test_cal_regs test_commit_with_enable_clear fails for this reason and is listed in dv/cal/known_issues.txt. The RTL is not mended |
-| Hold margins of the alignment unit are thin | +33.0 ps at WC and +21.5 ps at BC after routing (`make cal-pnr-align`) |
+| prdata and pslverr are not driven from flops | prdata is the register select of the access applied to the current register values, and the PSLVERR of a static table write is judged against IDLE in the access cycle, so both pass through logic after the register file's flops. pready is a flop |
+| Hold margins of the alignment unit are thin | +22.3 ps at WC and +20.3 ps at BC after routing (`make cal-pnr-align`) |
 | The grid flops load in every cycle without a shift | this keeps the late pop decision off the select of 14,976 flops at 400 MHz, at the cost of more flop activity between crossings |
 | Some busy window edges are probed only near the edge | a freeze set or cleared by a CTRL write can be probed three cycles from its access cycle only, because the cycles next to it are the setup cycles of APB transfers, and the first cycle of the row write, injection read and recorded frame windows always lies inside a spy or injection window |
 | A burst of five or more copies of one word on the full earliest lane can cost more than 128 crossings | at 70 cycles of skew without jitter, the copies make that lane give its marker up, and the model then restarts a full round later, 134 crossings after the first SYNC frame. Up to four copies stay within the bound, and no test sends such a burst. This was found with the model alone. A burst of copies is more than the single fault that section 4.3 bounds |
