@@ -274,9 +274,10 @@ advance by one from frame to frame.
 A pop happens only in a cycle in which CTRL.ENABLE is set. ENABLE written in
 the access cycle a takes its new value from cycle a + 1. When it is cleared
 the last pop is at most in cycle a, and the crossings in flight finish on
-time. While ENABLE is clear the lane FIFOs are held empty and incoming words
-are dropped. When it is set, hunting for the first start (section 4.3) begins
-in cycle a + 1, and words taken from cycle a + 1 on are stored.
+time. An error at that last pop is reported as any other but starts no
+hunting. While ENABLE is clear the lane FIFOs are held empty and incoming
+words are dropped. When it is set, hunting for the first start (section 4.3)
+begins in cycle a + 1, and words taken from cycle a + 1 on are stored.
 
 In injection mode the links are ignored and their FIFOs held empty, and
 crossings are popped every ten cycles from input spy rows 0, 1, ..., 15, 0,
@@ -425,7 +426,7 @@ The control and status registers are listed in the following table.
 COMMIT reads as zero, and its pending state is in STATUS. READING is set
 while pops are taken from the links, and INJECTING while they come from the
 input spy, so the two are never set together. HUNTING is set from the start of
-a first start or a recovery until its restart pop, or until ENABLE is clear.
+a first start or a recovery until its restart pop or until ENABLE is clear.
 IDLE is set when ENABLE is clear, no pop can happen and no crossing is in
 flight. LAST_ID is the identifier of the last kept pop. NOT_READY bits of disabled lanes are
 zero. LANE_EN resets to all ones, and the other registers of this table to
@@ -483,10 +484,8 @@ listed in the following table.
 A frame is counted, and its flags are added to ERR, in the cycle after its
 last beat. A pop event (a recovery or a discard) is counted in the cycle after
 the pop, and a read shows an addition from the following cycle on.
-CNT_RECOVERY adds one for every error pop that starts hunting. An error pop
-in the access cycle of a write that clears ENABLE starts no hunting and is not
-counted. A write clears a counter, the clear winning over an addition in the
-same cycle.
+CNT_RECOVERY adds one for every error pop that starts hunting. A write clears
+a counter, the clear winning over an addition in the same cycle.
 
 9.4 Tower mask
 --------------

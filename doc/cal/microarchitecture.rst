@@ -223,11 +223,11 @@ storage enables.
 The sync check starts from registers and the static LANE_EN only. Five terms
 are reduced over the 36 lanes from the head flags, the empty flags and the
 overflow registers: any lane missing, and for each flag any head with it set
-and any with it clear. The expected flags of each bank, from the counter and
-that bank's RESTART_ID, then pick among these terms, and the error and the
-flag1 heads to keep are formed for both banks. The pop bank, which follows the
-register file's commit state, only selects among the two results, to keep its
-fanout off the identifier compare. The release rule is kept in a down-counter
+and any with it clear. For each bank, the expected flags from the counter and
+that bank's RESTART_ID pick among these terms, giving that bank's error and
+the flag1 heads it keeps. The pop bank, which follows the register file's
+commit state, only selects between the two results, to keep its fanout off
+the identifier compare. The release rule is kept in a down-counter
 ``floor_q``, which holds the smallest latency that keeps a pop in the current
 cycle, so the keep decision is one 10-bit comparison per bank.
 

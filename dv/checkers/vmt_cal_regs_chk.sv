@@ -177,7 +177,7 @@ module vmt_cal_regs_chk
       regs_commit_ready |-> regs_cfg[!regs_active_bank] == shadow_q);
 
   // While ENABLE reads clear no pop can happen, so a pending commit applies
-  // in the first cycle in which the standby bank is empty (section 10).
+  // in the first cycle in which the standby bank is empty.
   a_commit_when_disabled :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       commit_pending_q && !regs_enable && (inflight_q[!regs_active_bank] == '0) |=>

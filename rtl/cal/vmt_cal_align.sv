@@ -222,10 +222,9 @@ module vmt_cal_align
   // ==========================================================================
   // Sync check
   // ==========================================================================
-  // The check is formed for both banks from flops, and the pop bank, which
-  // follows the register file's commit state, only picks among the results.
-  // Selecting the bank first put its fanout in front of the identifier
-  // compare and the lane FIFO pops.
+  // The checks of both banks are formed from flops, and the pop bank only
+  // picks among them, to keep its fanout off the identifier compare and the
+  // lane FIFO pops.
   logic [NUM_BANKS-1:0] bank_at_id;
   logic [NUM_BANKS-1:0] bank_after_id;
   logic [NUM_BANKS-1:0] bank_flag0;

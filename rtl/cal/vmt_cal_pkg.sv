@@ -246,7 +246,7 @@ package vmt_cal_pkg;
     logic [CAL_LANES-1:0] lane_not_ready;  // empty, or no marker while hunting
     logic [CAL_LANES-1:0] lane_err;        // lanes in error at the last error pop
     logic [CAL_ID_W-1:0]  last_id;
-    logic                 idle;            // state idle, from the cycle after ENABLE clears
+    logic                 idle;            // registered idle state, a cycle behind ENABLE
     logic                 injecting;
     logic                 hunting;
     logic                 reading;

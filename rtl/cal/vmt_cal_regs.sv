@@ -613,10 +613,10 @@ module vmt_cal_regs
   // ==========================================================================
   // The shadow is copied into the standby bank as soon as that bank is empty,
   // so that regs_cfg leaves flops and already holds the shadow values in the
-  // pop cycle that takes the commit. Nothing reads an empty bank. A commit
-  // without a pop waits for no alignment state while ENABLE reads clear,
-  // because no pop can happen from the cycle after ENABLE is cleared, while
-  // the alignment state turns idle only a cycle later.
+  // pop cycle that takes the commit. Nothing reads an empty bank. While
+  // enable_q is clear no pop can happen, so a commit without a pop does not
+  // wait for the alignment unit's idle flag, which rises a cycle after
+  // enable_q clears.
   logic self_apply;
   logic pop;
   logic active_bank_next;

@@ -249,6 +249,8 @@ def transfer_difference(name, item, access):
     seen = item['rdata']
     if item['write'] or seen == rdata:
         return None
+    if rdata is None:
+        return '%s: the model gives no value' % where
     if seen is None:
         return '%s reads an unknown value, expected 0x%04x' % (where, rdata)
     text = '%s reads 0x%04x, expected 0x%04x' % (where, seen, rdata)
@@ -364,8 +366,7 @@ async def test_commit_with_enable_clear(dut):
                                           50, 0)
     env.assert_clean()
 
-    # Raised as a plain AssertionError, so that the assertion rewriter adds no
-    # detail and dv/cal/known_issues.txt can match the whole message.
+    # a plain AssertionError, so that the message lists every case as it is
     missed = [text for text in missed if text]
     if missed:
         raise AssertionError('commit with ENABLE clear not applied in a + 1: %s'
