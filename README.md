@@ -199,9 +199,9 @@ FIFO takes the buffers and sizes that the worst copy needs.
 | The gate-level test runs 50 crossings | the simulator runs the netlist at 2 to 6 cycles per second with the testbench attached, so a longer run takes hours |
 | The counter saturation of the 32-bit event counters is not reached at the top level | it is tested in the counter unit bench at 12 bits, and that bench is not part of the coverage run, so two lines of vmt_regs_counter count as uncovered |
 | The reference model does not follow five rules of the interface datasheet | it does not model BUSY, refuses no static-table write set up in the cycle in which the last word leaves or the cycle after and no pT write set up in the cycle in which the last word of the standby pT bank leaves, leaves queued and presented requests out of IDLE, and counts a LATE reply in the cycle of the reply rather than three cycles later (sections 6.3, 10.1, 10.6 and 10.7). The tests avoid these cases, so none of them is checked against the model, and the design's behaviour in each was measured only by directed simulations outside the test suite |
-| STATUS.IDLE comes a cycle late after ENABLE is cleared while hunting or in the restart wait | section 10.1 sets IDLE from a + 2 when ENABLE is cleared in access cycle a while reading has stopped, but vmt_regs forms it from the alignment unit's registered HUNTING flag, which follows ENABLE a cycle later. A HALF or static table write set up in a + 2 then ends with PSLVERR, and one set up in a + 3 is accepted. The model accepts one set up in a + 1, a cycle earlier than the datasheet. This was seen in a directed simulation outside the test suite, and no test covers it |
+| STATUS.IDLE comes a cycle late after ENABLE is cleared while hunting or in the restart wait | section 10.1 sets IDLE from a + 2 when ENABLE is cleared in access cycle a while reading has stopped, but vmt_regs forms it from the alignment unit's registered HUNTING flag, which follows ENABLE a cycle later. A HALF or static table write set up in a + 2 then ends with PSLVERR, and one set up in a + 3 is accepted. This was seen in a directed simulation outside the test suite, and no test covers it |
 | A COMMIT written with ENABLE clear in the restart wait applies a cycle after the model | the design applies it in a + 2 and the model in a + 1. Section 11 applies it by the rule for stopped reading once the wait has ended, and section 4.5 does not fix whether the wait ends in a + 1 or a + 2, so the datasheet must decide first. This was seen in a directed simulation outside the test suite, and no test covers it |
-| The reference model departs from the datasheet at two more edges | it accepts a shadow write set up in cycle a + 1 after a COMMIT written in access cycle a while reading is stopped, which section 10.6 and the design refuse because COMMIT_PENDING is set in that setup cycle, and it adds nothing to CNT_LOST when the cycle in which an ENABLE clear takes effect during a recovery falls a multiple of ten cycles after the error pop, which section 10.3 counts. The first was seen in a directed simulation outside the test suite and the second was found by reading the model. No test covers either |
+| The reference model departs from the datasheet at three more edges | it accepts a HALF or static table write set up in cycle a + 1 after ENABLE is cleared in access cycle a while hunting, which section 10.1 refuses until a + 2, it accepts a shadow write set up in cycle a + 1 after a COMMIT written in access cycle a while reading is stopped, which section 10.6 and the design refuse because COMMIT_PENDING is set in that setup cycle, and it adds nothing to CNT_LOST when the cycle in which an ENABLE clear takes effect during a recovery falls a multiple of ten cycles after the error pop, which section 10.3 counts. The first two were seen in a directed simulation outside the test suite and the third was found by reading the model. No test covers any of them |
 
 ## Calorimeter trigger (Vagos-CJT)
 
