@@ -811,8 +811,8 @@ runs, which draw on the same job slots.
 
 The times below come from ``.ci/run`` on a clean clone with an empty
 ``HOME``, pinned to two cores (``taskset -c 0,1``, so ``make -j2 ci``). The
-machine has eight cores, and other work was kept off the two used. The run
-passed in 3,414 s of wall time, and the jobs listed add up to 6,883 s. The
+machine has eight cores, and other work ran only on the other six. The run
+passed in 3,759 s of wall time, and the jobs listed add up to 7,446 s. The
 runs of a coverage job are counted in that job and not listed again.
 
 .. table:: CI job times (make ci-times)
@@ -820,38 +820,38 @@ runs of a coverage job are counted in that job and not listed again.
    ==============  ============================================================  =======
    Target          Job                                                           Seconds
    ==============  ============================================================  =======
-   coverage        coverage                                                         1356
-   cal-coverage    cal/coverage                                                     1163
-   formal          formal                                                            449
-   pix-test        pix/top/test_pix_targets/test_target_l16                          399
-   pix-test        pix/top/test_pix_targets/test_target_loss_l500                    390
-   pix-test        pix/top/test_pix_targets/test_target_l500                         388
-   test-top        top/test_top_targets/test_target2_no_timeout                      207
-   test-top        top/test_top_targets/test_target1_latency_200                     200
-   test-top        top/test_top_targets/test_target1_latency_80                      188
-   test-top        top/test_top_targets/test_target3_flag_mismatch_and_recovery      155
-   test-top        top/test_top_targets/test_target3_full_skew                       147
-   cal-formal      cal/formal                                                        116
-   cal-test        cal/top/test_cal_targets/test_targets_l200                        105
-   cal-test        cal/top/test_cal_targets/test_targets_l64                         104
-   cal-test        cal/top/test_cal_recovery/test_target_recovery                     99
-   pix-test        pix/top/test_pix_review                                            59
-   test-top        top/test_top_corners                                               52
-   test-top        40 shorter jobs, together                                         500
-   cal-test        27 shorter jobs, together                                         196
-   pix-test        16 shorter jobs, together                                         165
-   mutants         30 shorter jobs, together                                         147
-   cal-mutants     30 shorter jobs, together                                          95
-   pix-mutants     30 shorter jobs, together                                          95
-   test-model      1 shorter job                                                      47
-   lint            1 shorter job                                                      29
-   cal-lint        1 shorter job                                                      14
-   test-unit       4 shorter jobs, together                                           14
+   cal-coverage    cal/coverage                                                     1370
+   coverage        coverage                                                         1226
+   formal          formal                                                            475
+   pix-test        pix/top/test_pix_targets/test_target_l500                         468
+   pix-test        pix/top/test_pix_targets/test_target_loss_l500                    412
+   pix-test        pix/top/test_pix_targets/test_target_l16                          408
+   test-top        top/test_top_targets/test_target1_latency_200                     212
+   test-top        top/test_top_targets/test_target2_no_timeout                      209
+   test-top        top/test_top_targets/test_target1_latency_80                      198
+   test-top        top/test_top_targets/test_target3_flag_mismatch_and_recovery      169
+   test-top        top/test_top_targets/test_target3_full_skew                       161
+   cal-formal      cal/formal                                                        151
+   cal-test        cal/top/test_cal_targets/test_targets_l64                         113
+   cal-test        cal/top/test_cal_targets/test_targets_l200                        109
+   cal-test        cal/top/test_cal_recovery/test_target_recovery                    102
+   test-top        top/test_top_corners                                               66
+   pix-test        pix/top/test_pix_review                                            50
+   test-top        40 shorter jobs, together                                         595
+   cal-test        27 shorter jobs, together                                         235
+   pix-test        16 shorter jobs, together                                         200
+   mutants         30 shorter jobs, together                                         172
+   cal-mutants     30 shorter jobs, together                                         116
+   pix-mutants     30 shorter jobs, together                                         109
+   test-model      1 shorter job                                                      46
+   lint            1 shorter job                                                      37
+   cal-lint        1 shorter job                                                      19
+   test-unit       4 shorter jobs, together                                           13
    cal-test-model  1 shorter job                                                       4
+   elab            1 shorter job                                                       1
    cal-elab        1 shorter job                                                       0
-   elab            1 shorter job                                                       0
    ==============  ============================================================  =======
 
-The processor's jobs take about 58 minutes of one core, the calorimeter's
-about 32 and the pixel readout's about 25, of which its three
-20,000-crossing target cases take 20.
+The processor's jobs take about 60 minutes of one core, the calorimeter's
+about 37 and the pixel readout's about 27, of which its three
+20,000-crossing target cases take 22.
