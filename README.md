@@ -71,7 +71,7 @@ for the calorimeter trigger and `pix-ci` for the pixel readout (sections
 below). Every simulation writes its wall time beside its result, and the
 job times of one CI run are tabulated in doc/verification.rst. On a clean
 clone with an empty HOME, `.ci/run` pinned to two cores (`taskset -c 0,1`,
-so `make -j2 ci`) passed in 3,414 s, about 57 minutes, for all three blocks
+so `make -j2 ci`) passed in 3,759 s, about 63 minutes, for all three blocks
 (`make ci-times`). The release checks run
 outside CI:
 `make synth` synthesizes the whole design at the slow corner and fails on any
@@ -483,5 +483,5 @@ gate-level runs and timing closure are not done, and the misses below stand.
 | The event latency bounds of section 7.2 of the pixel datasheet are not checked by any test | they were derived from the RTL, and a directed simulation outside the test suite at L = 16 and 40 met them without exceeding any. No make target measures them |
 | Wrap-around of the tick, BCID and L1ID is not reached at the top level | the runs are shorter than 512, 4,096 and 65,536 crossings with a trigger each |
 | Counter saturation is tested only in the counter bench, and irq is compared only after the model settles | the 32-bit counters cannot saturate in a simulation, so dv/pix/unit/regs_counter runs the counter at 10 bits |
-| Coverage of rtl/pix is not part of CI | `make pix-coverage` passes on the current RTL (measured results), but it is not in `make pix-ci`. It took about 17 minutes of one core when it was last run, and the two-core rehearsal of `.ci/run` that gave 57 minutes was made without it |
+| Coverage of rtl/pix is not part of CI | `make pix-coverage` passes on the current RTL (measured results), but it is not in `make pix-ci`. It took about 17 minutes of one core when it was last run, and the two-core rehearsal of `.ci/run` that gave 63 minutes was made without it |
 | The block is not laid out | layout, the gate-level runs and the release checks of the other two blocks are still to be done for this block |
